@@ -1,0 +1,1664 @@
+Shikoku-PSN interface specification
+====================================
+
+Shikoku-PSN is one synchronous block on one clock, ``clk`` (64 MHz). A
+16-bit test bus runs from the test-bus pins through eight scan nodes, one per
+logic core, and back to the pins. Three March controllers test eight SRAMs
+each through per-memory collars. Each controller feeds a fault FIFO, which
+serves redundancy analysis or a fail log. A repair chain runs through the 24
+collars' shadow repair registers, and a fuse manager loads and programs it from
+a 1,024-bit OTP. An in-system sequencer replays the tester's stream from system
+memory over AXI4, and APB4 registers give software its view. The TAP and the
+sequencer configure everything through one setup network.
+
+This document is what is seen at the ports, in the setup network and in the
+registers. It is written so that the block can be verified from it alone.
+Where it and the RTL disagree, this document decides.
+
+We number bits LSB first and words from 0. "Cycle" always means a ``clk``
+cycle. A signal "in cycle t" is its value between the rising edges that start
+and end cycle t, and a register loaded "at the end of cycle t" shows its new
+value in cycle t+1.
+
+Parameters and build options
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``IST_EN``
+     - 1
+     - 0 removes the in-system sequencer. The AXI outputs are then idle, and
+       a start reports the lock error.
+   * - ``BIRA_EN``
+     - 1
+     - 0 removes redundancy analysis. The fault FIFOs remain as fail logs.
+   * - ``COMPARE_EN``
+     - 1
+     - 0 removes the compare logic from every node. The compare field then
+       reads back 0 and every node runs with compare off.
+   * - ``PIPE_STAGES``
+     - 0
+     - Retiming registers between consecutive nodes (0 to 2).
+   * - ``FIFO_DEPTH``
+     - 8
+     - Records per fault FIFO (2 to 15).
+   * - ``IDCODE``
+     - ``32'h1535_0001``
+     - The TAP's IDCODE value. The integrator sets the manufacturer field.
+   * - ``MEM_TABLE``
+     - default table
+     - The memory table (below).
+
+The build options read back in the global segment. Each combination of
+``IST_EN``, ``BIRA_EN`` and ``COMPARE_EN`` is a supported build.
+
+Memory table
+~~~~~~~~~~~~
+
+Each memory has a row count, a column-mux factor, a data width and a largest
+read latency. Memory ``m`` belongs to controller ``m / 8`` and is slot
+``m % 8`` of that controller. All memories of a controller share its column-mux
+factor.
+
+.. list-table:: Default table
+   :header-rows: 1
+
+   * - Memories
+     - Words x bits
+     - Column mux
+     - Row bits
+     - I/O bits
+     - Largest read latency
+     - Shadow bits
+   * - 0 to 7
+     - 16K x 64
+     - 8
+     - 11
+     - 6
+     - 1
+     - 38
+   * - 8 to 15
+     - 4K x 64
+     - 4
+     - 10
+     - 6
+     - 1
+     - 36
+   * - 16 to 23
+     - 1K x 32
+     - 4
+     - 8
+     - 5
+     - 1
+     - 30
+
+The testbench also uses a small table (``MEM_TABLE_SMALL`` in the package).
+
+.. list-table:: Small table
+   :header-rows: 1
+
+   * - Memories
+     - Words x bits
+     - Column mux
+     - Row bits
+     - I/O bits
+     - Largest read latency
+     - Shadow bits
+   * - 0 to 3
+     - 64 x 16
+     - 4
+     - 4
+     - 4
+     - 1
+     - 20
+   * - 4, 5
+     - 32 x 16
+     - 4
+     - 3
+     - 4
+     - 2
+     - 18
+   * - 6, 7
+     - 128 x 8
+     - 4
+     - 5
+     - 3
+     - 2
+     - 20
+   * - 8 to 11
+     - 32 x 8
+     - 2
+     - 4
+     - 3
+     - 1
+     - 18
+   * - 12 to 15
+     - 32 x 8
+     - 2
+     - 4
+     - 3
+     - 2
+     - 18
+   * - 16 to 23
+     - 32 x 32
+     - 4
+     - 3
+     - 5
+     - 1
+     - 20
+
+The I/O bits of a memory are ``ceil(log2(width))``. Its shadow register has
+``4 + 2 * row bits + 2 * I/O bits`` bits. The repair chain is 832 bits long
+with the default table and 460 bits with the small one.
+
+Ports
+-----
+
+All inputs are sampled and all outputs change on the rising edge of ``clk``,
+except the TAP pins, which are asynchronous, and ``o_tdo`` and ``o_tdo_en``,
+which are described under the TAP. Outputs of memory arrays that a memory does
+not use (address, data, row and I/O bits above its own widths) are driven 0,
+and such inputs are ignored.
+
+Clock and resets
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - The only clock, 64 MHz.
+   * - ``i_rst_n``
+     - in
+     - 1
+     - System reset, active low, synchronous to ``clk``.
+   * - ``i_trst_n``
+     - in
+     - 1
+     - TAP reset, active low, asynchronous. It is synchronized inside.
+
+TAP
+~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_tck``
+     - in
+     - 1
+     - Test clock, at most ``clk`` / 4.
+   * - ``i_tms``
+     - in
+     - 1
+     - Test mode select.
+   * - ``i_tdi``
+     - in
+     - 1
+     - Test data in.
+   * - ``o_tdo``
+     - out
+     - 1
+     - Test data out.
+   * - ``o_tdo_en``
+     - out
+     - 1
+     - High while ``o_tdo`` carries data (Shift-IR and Shift-DR).
+
+Test bus
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_tbus_data``
+     - in
+     - 16
+     - Bus word from the tester.
+   * - ``i_tbus_valid``
+     - in
+     - 1
+     - The word is valid. A cycle with valid low is a gap.
+   * - ``o_tbus_data``
+     - out
+     - 16
+     - Returned bus word.
+   * - ``o_tbus_valid``
+     - out
+     - 1
+     - The returned word is valid.
+
+Cores
+~~~~~
+
+Each port is an array of eight, one entry per node and core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_core_scan_in[n]``
+     - out
+     - 16
+     - Scan-in bit per channel. Meaningful only while ``o_core_shift_en[n]``
+       is high. Channels at or above ``C`` get 0.
+   * - ``o_core_scan_en[n]``
+     - out
+     - 1
+     - Scan enable of the core's flops.
+   * - ``o_core_shift_en[n]``
+     - out
+     - 1
+     - The core's chains shift on the rising edge at the end of a cycle in
+       which this is high.
+   * - ``o_core_capture_req[n]``
+     - out
+     - 1
+     - Capture request to the core's clock controller.
+   * - ``i_core_scan_out[n]``
+     - in
+     - 16
+     - The last bit of each chain.
+   * - ``i_core_capture_ack[n]``
+     - in
+     - 1
+     - Capture acknowledge from the clock controller.
+
+Memories
+~~~~~~~~
+
+Each port is an array of 24, one entry per memory. The macro's read data goes
+to the system directly outside the block, and to the collar through
+``i_mem_rdata``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_sys_ce[m]``
+     - in
+     - 1
+     - System access request.
+   * - ``i_sys_we[m]``
+     - in
+     - 1
+     - System write (1) or read (0).
+   * - ``i_sys_addr[m]``
+     - in
+     - 14
+     - System word address.
+   * - ``i_sys_wdata[m]``
+     - in
+     - 64
+     - System write data.
+   * - ``o_mem_ready[m]``
+     - out
+     - 1
+     - The system may use the memory in this cycle.
+   * - ``o_mem_ce[m]``
+     - out
+     - 1
+     - Macro access enable.
+   * - ``o_mem_we[m]``
+     - out
+     - 1
+     - Macro write enable.
+   * - ``o_mem_addr[m]``
+     - out
+     - 14
+     - Macro word address, ``{row, column}``.
+   * - ``o_mem_wdata[m]``
+     - out
+     - 64
+     - Macro write data.
+   * - ``i_mem_rdata[m]``
+     - in
+     - 64
+     - Macro read data.
+   * - ``o_mem_row_en[m]``
+     - out
+     - 2
+     - Spare row 0 and 1 enables.
+   * - ``o_mem_row[m]``
+     - out
+     - 2 x 11
+     - Row replaced by spare row 0 and 1.
+   * - ``o_mem_io_en[m]``
+     - out
+     - 2
+     - Spare I/O 0 and 1 enables.
+   * - ``o_mem_io[m]``
+     - out
+     - 2 x 6
+     - I/O replaced by spare I/O 0 and 1.
+
+OTP
+~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_otp_req``
+     - out
+     - 1
+     - Request. It is accepted in a cycle in which ``i_otp_ready`` is high.
+   * - ``o_otp_we``
+     - out
+     - 1
+     - Program (1) or read (0).
+   * - ``o_otp_addr``
+     - out
+     - 5
+     - Word address.
+   * - ``o_otp_wdata``
+     - out
+     - 32
+     - Bits to set, for a program request.
+   * - ``i_otp_ready``
+     - in
+     - 1
+     - The OTP takes a request.
+   * - ``i_otp_rvalid``
+     - in
+     - 1
+     - Read data valid, one cycle.
+   * - ``i_otp_rdata``
+     - in
+     - 32
+     - Read data.
+
+AXI4 manager
+~~~~~~~~~~~~
+
+The manager has the AXI4 read and write channels with 32-bit addresses, 32-bit
+data and 4-bit IDs: ``o_axi_arvalid``, ``i_axi_arready``, ``o_axi_arid``,
+``o_axi_araddr``, ``o_axi_arlen``, ``o_axi_arsize``, ``o_axi_arburst``,
+``o_axi_arcache``, ``o_axi_arprot``, ``i_axi_rvalid``, ``o_axi_rready``,
+``i_axi_rid``, ``i_axi_rdata``, ``i_axi_rresp``, ``i_axi_rlast``,
+``o_axi_awvalid``, ``i_axi_awready``, ``o_axi_awid``, ``o_axi_awaddr``,
+``o_axi_awlen``, ``o_axi_awsize``, ``o_axi_awburst``, ``o_axi_awcache``,
+``o_axi_awprot``, ``o_axi_wvalid``, ``i_axi_wready``, ``o_axi_wdata``,
+``o_axi_wstrb``, ``o_axi_wlast``, ``i_axi_bvalid``, ``o_axi_bready``,
+``i_axi_bid`` and ``i_axi_bresp``. Their use is given under the sequencer.
+
+APB4 subordinate and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``, ``i_apb_paddr`` (12),
+``i_apb_pwdata`` (32), ``i_apb_pstrb`` (4), ``i_apb_pprot`` (3),
+``o_apb_prdata`` (32), ``o_apb_pready`` and ``o_apb_pslverr`` follow APB4.
+``o_irq`` is a level interrupt, high while any enabled interrupt status bit is
+set.
+
+Resets
+------
+
+``i_rst_n`` resets every unit, the TAP included. While it is low:
+
+- ``o_apb_pready`` is low, the AXI manager issues nothing and holds its ready
+  outputs low, and test-bus words are ignored.
+- Every core output is low, every macro enable is low and ``o_mem_ready`` is
+  low for all memories.
+- ``o_otp_req`` is low.
+
+When ``i_rst_n`` rises, every SIB is closed, every configuration field holds
+its reset value, the pin-bus enable is 0, every shadow register is 0, and the
+fuse load starts on its own. Memories are held (``o_mem_ready`` low) until the
+load ends.
+
+``i_trst_n`` alone resets the TAP controller to Test-Logic-Reset, its
+instruction register to IDCODE and the pin-bus enable to 0. Because the TAP
+then owns nothing, the setup network changes master and every SIB closes. It
+touches neither the configuration, nor the nodes, the BIST, the repair chain
+nor the fuse load. ``i_trst_n`` is synchronized in ``clk`` by two flops, so the
+TAP leaves reset two to three cycles after ``i_trst_n`` rises. TCK edges are
+ignored while the synchronized TAP reset is low.
+
+Entering Test-Logic-Reset by TMS has the same effect as ``i_trst_n``.
+
+TAP
+---
+
+The TAP follows IEEE 1149.1. TCK, TMS and TDI are synchronized into ``clk``
+with two flops each, and the controller acts on the rising edges of the
+synchronized TCK.
+
+Timing
+~~~~~~
+
+- The ``clk`` to TCK ratio must be at least 4, and each TCK phase must last at
+  least two ``clk`` periods. TCK up to 16 MHz is therefore allowed.
+- TMS and TDI must be stable from one ``clk`` period before to one ``clk``
+  period after each rising TCK edge. Changing them on the falling edge meets
+  this at every allowed rate.
+- The register that shifts on a rising TCK edge takes its new value two to
+  three ``clk`` cycles (31 to 47 ns) after that edge. TDO and its enable pass
+  through latches that are transparent while the TCK pin is low, so ``o_tdo``
+  and ``o_tdo_en`` change only while TCK is low. The next bit is on ``o_tdo``
+  at the later of the falling TCK edge and three ``clk`` cycles after the
+  rising edge, plus the latch delay. At the fastest TCK this leaves about one
+  ``clk`` period before the next rising edge.
+- The host samples TDO on the rising edge of TCK.
+
+Instructions
+~~~~~~~~~~~~
+
+The instruction register has 4 bits and captures ``0101``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Instruction
+     - Data register
+   * - ``0001``
+     - IDCODE (after reset)
+     - 32-bit ``IDCODE``, shifted LSB first
+   * - ``1000``
+     - SETUP
+     - the setup network
+   * - ``1001``
+     - PINBUS
+     - 1 bit, the pin-bus enable. Capture-DR loads its value, and Update-DR
+       writes it.
+   * - ``1111``
+     - BYPASS
+     - 1 bit, captures 0
+   * - any other
+     - BYPASS
+     - 1 bit, captures 0
+
+Ownership
+~~~~~~~~~
+
+The TAP owns the setup network while its instruction is SETUP or PINBUS, or
+while the pin-bus enable is 1. Words on the test-bus pins are taken only while
+the pin-bus enable is 1. The pin-bus enable is cleared by ``i_rst_n``,
+``i_trst_n`` and Test-Logic-Reset.
+
+Setup network
+-------------
+
+The setup network is a chain of segment-insertion bits (SIBs) and register
+segments between TDI and TDO. It has two masters. The TAP drives it with its
+SETUP instruction, and the sequencer drives it with its SCAN command. The TAP
+takes priority: while the TAP owns the network, the sequencer cannot use it,
+and a running sequence is aborted at once.
+
+Every SIB closes after ``i_rst_n`` and in the cycle after the owner of the
+network changes (TAP, sequencer or none). Each master therefore starts from the
+closed network.
+
+Operations
+~~~~~~~~~~
+
+The network acts on three operations of its current master:
+
+- **Capture-DR.** Each SIB in the active path loads its state (1 = open).
+  Each status segment in the path loads its status fields and 0 into its
+  command bits. Configuration segments keep their contents, except read-only
+  fields, which load their current value.
+- **Shift-DR.** The active path shifts by one position toward TDO. The TDI
+  bit enters at the far end, and the bit at position 0 leaves on TDO.
+- **Update-DR.** Each SIB in the path takes the bit it holds as its new state,
+  unless it is locked. Command bits of status segments in the path act. Each
+  configuration segment in the path counts as written.
+
+The active path changes only at Update-DR. Configuration segments are
+shifted in place: their bits are the live configuration, and shifting them
+changes the configuration bit by bit. A unit's configuration must therefore be
+written only while that unit is idle. A configuration write while the unit is
+busy has unspecified effects on that unit only. Reading a configuration
+segment returns its current value, and the bits shifted in at the same time
+become the new value, so a read must shift the same value back.
+
+Status segments have their own shift bits. Capturing them never disturbs
+the unit, and a counter that changes in the Capture-DR cycle is captured with
+its value from the start of that cycle.
+
+Path and positions
+~~~~~~~~~~~~~~~~~~
+
+The network is a list of slots. Each slot is one SIB, followed, toward TDI,
+by its segment while the SIB is open. Positions count from TDO. After Capture-DR,
+the first bit out of TDO is position 0, and after ``L`` shifts the first bit
+shifted in sits at position 0. A field of a segment has its LSB nearest TDO.
+
+With every SIB closed the path is 80 bits, one per slot, in the order below.
+
+.. list-table:: Slots, from TDO
+   :header-rows: 1
+
+   * - Slot
+     - Segment
+     - Bits
+   * - 0
+     - global
+     - 35
+   * - 1 + 2n
+     - node ``n`` configuration (n = 0 to 7)
+     - 46
+   * - 2 + 2n
+     - node ``n`` status
+     - 36
+   * - 17 + 20c
+     - controller ``c`` configuration (c = 0 to 2)
+     - 277
+   * - 18 + 20c
+     - controller ``c`` status
+     - 15
+   * - 19 + 20c
+     - fault FIFO ``c`` configuration
+     - 1
+   * - 20 + 20c
+     - fault FIFO ``c`` status
+     - 57
+   * - 21 + 20c + 2j
+     - collar ``8c + j`` configuration (j = 0 to 7)
+     - 5
+   * - 22 + 20c + 2j
+     - collar ``8c + j`` status
+     - 2
+   * - 77
+     - loader configuration
+     - 1
+   * - 78
+     - loader status
+     - 46
+   * - 79
+     - repair chain
+     - 832 (default table)
+
+For example, with only slot 1 open the path is 81 bits: position 0 is the
+global SIB, positions 1 to 46 are node 0's configuration (bit 0 at position
+1), position 47 is slot 1's SIB and positions 48 to 125 are the SIBs of slots 2
+to 79.
+
+Locks
+~~~~~
+
+The repair-chain SIB (slot 79) is locked closed while the loader owns the
+chain (fuse load, Apply, Program) or while any March controller is busy.
+While locked it captures 0 and ignores a 1 at Update-DR. While it is open, a
+March start is refused, Apply and Program are refused, and every memory is
+blocked from the system (``o_mem_ready`` low).
+
+Global segment
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Description
+   * - 3:0
+     - ``words``
+     - 0
+     - ``W - 1``, data slice length in words (W = 1 to 16)
+   * - 7:4
+     - ``mask_words``
+     - 0
+     - ``Wm - 1``, mask slice length in words
+   * - 23:8
+     - ``slices``
+     - 0
+     - ``P - 1``, data slices per pattern (P = 1 to 65,536)
+   * - 31:24
+     - ``latency``
+     - read-only
+     - Pin-to-pin latency of the bus in cycles
+   * - 32
+     - ``ist_en``
+     - read-only
+     - ``IST_EN``
+   * - 33
+     - ``bira_en``
+     - read-only
+     - ``BIRA_EN``
+   * - 34
+     - ``compare_en``
+     - read-only
+     - ``COMPARE_EN``
+
+The geometry must be written only while every node is idle.
+
+Node configuration segment
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0
+     - ``enable``
+     - 0
+     - The node is selected.
+   * - 1
+     - ``compare``
+     - 0
+     - Compare on. Reads 0 when ``COMPARE_EN`` is 0.
+   * - 5:2
+     - ``channels``
+     - 0
+     - ``C - 1``, active channels (C = 1 to 16)
+   * - 13:6
+     - ``offset``
+     - 0
+     - ``O``, bit offset of the field in a data slice
+   * - 21:14
+     - ``mask_offset``
+     - 0
+     - ``M``, bit offset of the mask bits in a mask slice
+   * - 37:22
+     - ``shift_length``
+     - 0
+     - ``S - 1``, shifts per pattern (S = 1 to 65,536)
+   * - 45:38
+     - ``window``
+     - 0
+     - Capture window in cycles
+
+A write of this segment (Update-DR with it in the path) returns the node to
+idle, clears its status and mask, and ends any handshake (``o_core_capture_req``
+low).
+
+Node status segment
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - ``fail``
+     - Sticky compare fail
+   * - 1
+     - ``overrun``
+     - Sticky capture overrun
+   * - 2
+     - ``framing``
+     - Sticky framing error
+   * - 3
+     - ``busy``
+     - Between ``START`` and ``END``
+   * - 19:4
+     - ``fail_count``
+     - Shifts with at least one mismatch, saturating at 65,535
+   * - 35:20
+     - ``pattern_count``
+     - Control words ``CAPTURE`` and ``END`` taken, modulo 65,536
+
+All status fields clear on a write of the node's configuration and on
+``i_rst_n``.
+
+Controller configuration segment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Description
+   * - 16e+15:16e
+     - ``element[e]``
+     - March C-
+     - Element ``e`` (e = 0 to 15), format below
+   * - 259:256
+     - ``last``
+     - 5
+     - Index of the last element
+   * - 261:260
+     - ``background``
+     - 0
+     - 0 solid, 1 checkerboard, 2 row stripe, 3 column stripe
+   * - 262
+     - ``fast_row``
+     - 0
+     - 1 fast-row counting, 0 fast-column counting
+   * - 276:263
+     - ``xor_mask``
+     - 0
+     - XOR mask on the address
+
+.. list-table:: Element format
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - ``down``
+     - Address order, 0 up, 1 down
+   * - 3:1
+     - ``count``
+     - Operations, 1 to 6. 0 and 7 are reserved.
+   * - 2k+5:2k+4
+     - ``op[k]``
+     - Operation ``k`` (k = 0 to 5): bit 0 write, bit 1 inverted background
+
+An operation is ``r0`` (read, expect background), ``r1`` (read, expect
+inverted background), ``w0`` or ``w1``. The reset microcode is March C-,
+⇕(w0) ⇑(r0,w1) ⇑(r1,w0) ⇓(r0,w1) ⇓(r1,w0) ⇕(r0), with ⇕ coded as up:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Element
+     - Value
+   * - 0
+     - ``16'h0012``
+   * - 1
+     - ``16'h00C4``
+   * - 2
+     - ``16'h0064``
+   * - 3
+     - ``16'h00C5``
+   * - 4
+     - ``16'h0065``
+   * - 5
+     - ``16'h0002``
+   * - 6 to 15
+     - ``16'h0000``
+
+Controller status segment
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - ``start``
+     - Command. A 1 at Update-DR starts a run.
+   * - 1
+     - ``busy``
+     - A run is in progress.
+   * - 2
+     - ``done``
+     - The last run finished. Cleared when a run starts.
+   * - 10:3
+     - ``fail``
+     - Per collar, a read of this run failed (sticky until the next start).
+   * - 13:11
+     - ``group``
+     - Group being tested, or the last one tested.
+   * - 14
+     - ``refused``
+     - The last start was refused. Cleared by an accepted start.
+
+A start while busy is ignored. A start is refused while the repair-chain SIB
+is open or the loader owns the chain.
+
+Fault FIFO configuration segment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0
+     - ``log_only``
+     - 0
+     - 1 keeps records in the FIFO as a fail log, 0 feeds them to
+       redundancy analysis. Reads 1 and ignores writes when ``BIRA_EN`` is 0
+       or the analysis engine is not built.
+
+Fault FIFO status segment
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - ``pop``
+     - Command. A 1 at Update-DR removes the head record, if the FIFO held a
+       record at the preceding Capture-DR.
+   * - 1
+     - ``head_valid``
+     - The FIFO holds a record.
+   * - 5:2
+     - ``count``
+     - Records in the FIFO.
+   * - 32:6
+     - ``head``
+     - The head record (fault record format, below).
+   * - 56:33
+     - ``result``
+     - Per slot ``s``, bits ``35+3s:33+3s``: ``{changed, status[1:0]}`` of
+       redundancy analysis. 0 in log-only operation.
+
+Collar configuration segment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0
+     - ``enable``
+     - 0
+     - The memory takes part in its controller's runs.
+   * - 3:1
+     - ``group``
+     - 0
+     - Group number, 0 to 7.
+   * - 4
+     - ``latency2``
+     - 0
+     - Read latency 2 (1 when 0). Reads 0 and ignores writes in collars built
+       for a largest read latency of 1.
+
+Collar status segment
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - ``fail``
+     - A read of the current or last run failed.
+   * - 1
+     - ``ready``
+     - The value of ``o_mem_ready``.
+
+Loader segments
+~~~~~~~~~~~~~~~
+
+.. list-table:: Loader configuration
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0
+     - ``program_enable``
+     - 0
+     - Program is accepted only while this is 1.
+
+.. list-table:: Loader status
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - ``apply``
+     - Command. A 1 at Update-DR requests Apply.
+   * - 1
+     - ``program``
+     - Command. A 1 at Update-DR requests Program.
+   * - 2
+     - ``load_busy``
+     - The power-on load is running.
+   * - 3
+     - ``load_done``
+     - The load has ended.
+   * - 4
+     - ``load_error``
+     - The load stopped at a bad CRC, an invalid index or a record past the end.
+   * - 5
+     - ``apply_busy``
+     - Apply is running.
+   * - 6
+     - ``program_busy``
+     - Program is running.
+   * - 7
+     - ``program_done``
+     - The last Program ended (with or without error).
+   * - 10:8
+     - ``program_error``
+     - Program error code (below).
+   * - 21:11
+     - ``fuse_used``
+     - Fuse bits in use, the position of the end of the list.
+   * - 45:22
+     - ``unfused``
+     - Per memory, Apply changed the repair and no Program has fused it.
+
+Repair chain
+~~~~~~~~~~~~
+
+The repair chain slot is the 24 shadow registers in series, shifted in place.
+Position 0 is bit 0 of memory 0's shadow register, followed by the rest of
+memory 0, then memory 1, and so on to memory 23. The shadow register of a
+memory with ``R`` row bits and ``I`` I/O bits is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - spare row 0 enable
+   * - 1
+     - spare row 1 enable
+   * - 2
+     - spare I/O 0 enable
+   * - 3
+     - spare I/O 1 enable
+   * - 4+R-1:4
+     - row replaced by spare row 0
+   * - 4+2R-1:4+R
+     - row replaced by spare row 1
+   * - 4+2R+I-1:4+2R
+     - I/O replaced by spare I/O 0
+   * - 4+2R+2I-1:4+2R+I
+     - I/O replaced by spare I/O 1
+
+The shadow register drives the memory's repair ports directly. Shifting the
+chain changes the live repairs, so every memory is blocked from the system
+(``o_mem_ready`` low, system requests dropped) while the chain SIB is open or
+the loader owns the chain.
+
+Test bus and stream format
+--------------------------
+
+Bus path
+~~~~~~~~
+
+The input register takes the word on the pins at the end of each cycle while
+the pin-bus enable is 1, and the sequencer's word otherwise (a gap when the
+sequencer is not playing). The word then passes node 0 to node 7, with
+``PIPE_STAGES`` registers between consecutive nodes, and the return register
+drives ``o_tbus_data`` and ``o_tbus_valid``. A selected node delays the bus by
+``NODE_LATENCY`` = 5 cycles, and a deselected node by 1. The pin-to-pin
+latency is
+
+``latency = 2 + 5 * (selected nodes) + (8 - selected nodes) + 7 * PIPE_STAGES``
+
+and a word on the pins in cycle ``t`` appears on the outputs in cycle
+``t + latency``, whether valid or not. The global segment reports the latency
+for the current configuration. Node ``n`` sees the word in cycle
+``t + 1 + n * PIPE_STAGES`` plus the latencies of nodes 0 to ``n - 1``, which
+we call the word's arrival at node ``n``.
+
+Words pass through a node unchanged except where a compare-off node writes
+responses into its own field. The tester must place the fields of different
+nodes so that they do not overlap.
+
+Pattern set
+~~~~~~~~~~~
+
+A pattern set is a sequence of valid words. Gaps (valid low) carry nothing and
+do not count. The set is:
+
+- a ``START`` control word;
+- each pattern: a mask slice of ``Wm`` words if the preceding control word
+  had its mask-follows flag set, then ``P`` data slices of ``W`` words, then
+  one control word, ``CAPTURE`` or, after the last pattern, ``END``.
+
+An idle node waits for ``START`` and ignores every other word. A selected node
+then counts words, slices and patterns itself and recognizes control words by
+position only.
+
+Control words
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Value
+   * - 15:4
+     - sync
+     - ``12'hA5C``
+   * - 3
+     - reserved
+     - 0
+   * - 2
+     - mask-follows
+     - 1 if the next pattern begins with a mask slice
+   * - 1:0
+     - opcode
+     - ``01`` START, ``10`` CAPTURE, ``11`` END
+
+For example, ``16'hA5C6`` is CAPTURE with a mask slice next, and ``16'hA5C3``
+is END. At a control position, a word that is not CAPTURE or END with the
+sync field and the reserved bit 0 is a framing error. The mask-follows flag of
+END is ignored.
+
+Slices and fields
+~~~~~~~~~~~~~~~~~
+
+Bit ``b`` of a slice is bit ``b % 16`` of its word ``b / 16``. A node with
+``C`` channels owns bits ``O`` to ``O + 2C - 1`` of every data slice:
+stimulus for channel ``i`` at bit ``O + i`` and the expected bit for channel
+``i`` at bit ``O + C + i``. Its mask bit for channel ``i`` is bit ``M + i`` of
+the mask slice. Fields may cross word boundaries and end in the last word of a
+slice. A field must lie inside the slice (``O + 2C <= 16 W`` and
+``M + C <= 16 Wm``). Bits outside every node's field are padding.
+
+A set mask bit excludes its channel from compare until the next mask slice.
+The mask is cleared by a configuration write, and otherwise holds across
+patterns and pattern sets.
+
+Shifting
+~~~~~~~~
+
+A node shifts once for each data slice in its shift range, the last ``S`` of
+the ``P`` slices of each pattern (all ``P`` if ``S > P``), so that scan-in ends
+at capture. Let ``a`` be the arrival at the node of the word holding the last
+bit of its field (bit ``O + 2C - 1``). The shift for that slice is cycle
+``a + 2``: ``o_core_shift_en`` is high in that cycle, ``o_core_scan_in``
+carries the slice's stimulus bits, and the core's chains shift at the end of
+it. The response of the shift is ``i_core_scan_out`` in the same cycle, the
+chain output before the shift. For shift ``j`` of a pattern it is therefore bit
+``j`` of the previous pattern's captured response.
+
+Slices outside the shift range cause no shift and no compare.
+
+Compare
+~~~~~~~
+
+With compare on, each expected bit of a shift whose channel is not masked is
+compared with the response bit of its channel. A shift with at least one
+mismatch sets ``fail`` and increments ``fail_count``, which saturates at
+65,535. The bus passes the node unchanged.
+
+With compare off, the node writes the response bits of a shift into the
+expected positions of the same slice, channel ``i`` at bit ``O + C + i``, and
+the returned stream carries them. Masks are ignored. The words that carry a
+compare-off node's field must arrive in consecutive cycles; if a gap falls
+between them, the returned expected positions are unspecified. Expected
+positions of slices outside the shift range, and of slices not applied, pass
+unchanged.
+
+The expected bits of the first pattern after ``START`` are compared with the
+chains' contents before any capture, so the tester normally masks them.
+
+Scan enable
+~~~~~~~~~~~
+
+``o_core_scan_en`` rises in cycle ``s + 2`` after the arrival ``s`` of
+``START``, and falls in cycle ``e + 2`` after the arrival ``e`` of ``END``.
+It is also low during each capture, as below.
+
+Capture handshake
+~~~~~~~~~~~~~~~~~
+
+For a ``CAPTURE`` word arriving at the node in cycle ``c``, ``o_core_scan_en``
+falls and ``o_core_capture_req`` rises in cycle ``R = c + 2``. The clock
+controller captures once, with the captured response on ``i_core_scan_out``,
+and raises ``i_core_capture_ack``. Let ``A`` be the first cycle in which the
+node sees ``i_core_capture_ack`` high. Then ``o_core_capture_req`` falls and
+``o_core_scan_en`` rises in cycle ``A + 1``, and the next shift can come in
+cycle ``A + 1`` at the earliest. The clock controller then lowers the
+acknowledge. It must be low again before the next ``CAPTURE``, which lets the
+return to zero overlap the next pattern's shifts.
+
+The node sets the sticky ``overrun`` in these cases, and the stream never
+waits:
+
+- The acknowledge is late: ``A - R > window``, or no acknowledge has come by
+  cycle ``R + window + 1``.
+- A slice of the shift range whose shift cycle would be ``A`` or earlier is
+  counted but not applied: no shift and no compare.
+- The acknowledge is still high at the next ``CAPTURE``. The request then
+  rises one cycle after the acknowledge is first seen low, and that cycle is
+  ``R`` for the rules above.
+
+``END`` causes no capture. The first pattern after ``START`` shifts without a
+handshake.
+
+**Response limit.** A node meets its stream when its clock controller's
+response ``d = A - R`` leaves the first shift of the next pattern at ``A + 1``
+or later. For the six-core concurrent stream (W = 12, Wm = 6, a mask slice
+every pattern, node ``k`` at ``O = 32k`` with 16 channels, ``S = P``), the
+first shift of node ``k`` is cycle ``c + 10 + 2k``, so the limit is
+``d <= 7 + 2k``, and ``d <= 7`` for node 0. The window is set to the same
+limit.
+
+Framing errors
+~~~~~~~~~~~~~~
+
+A framing error sets the sticky ``framing`` bit. The node then ignores the
+stream (the bus still passes with the node's latency), holds
+``o_core_scan_en``, ``o_core_shift_en`` and ``o_core_capture_req`` low, and
+stays so until its configuration is written again.
+
+Draining
+~~~~~~~~
+
+A node has applied the last slices of a stream once the ``END`` word has left
+the return register, ``latency`` cycles after it entered the input register.
+The tester and the sequencer read node status only after that.
+
+Bus efficiency
+~~~~~~~~~~~~~~
+
+For the six-core concurrent test with 16 channels each, ``W = 12`` words carry
+no padding, and the overhead per pattern is the 6-word mask slice and one
+control word. The efficiency is ``12P / (12P + 7)``, at least 95 % for
+``P >= 12``.
+
+Memory test
+-----------
+
+Macro contract
+~~~~~~~~~~~~~~
+
+A macro access is a cycle with ``o_mem_ce`` high, at the end of which the
+macro acts. A write stores ``o_mem_wdata`` at ``o_mem_addr``. A read with read
+latency ``L`` shows the word on ``i_mem_rdata`` from cycle ``t + L`` for a
+read in cycle ``t``, and the output then holds until the data of the next
+read. Writes and idle cycles do not change it. A read followed by a write to
+the same address in the next cycle returns the old word.
+
+The address is ``{row, column}``, with the column in the low
+``log2(column mux)`` bits. Data bit ``b`` is I/O ``b``. The physical column of
+bit ``b`` of a word at column ``k`` is ``b * mux + k``.
+
+Spare rows and spare I/Os replace whole rows and I/Os through the repair
+ports. An enabled spare row ``s`` takes every access to row ``o_mem_row[s]``,
+and an enabled spare I/O ``s`` takes bit ``o_mem_io[s]`` of every word. Spare
+row 0 wins if both name the same row. Spare rows share the bit lines and sense
+amplifiers of the main array, so a fault in an I/O's column circuits also
+affects spare rows.
+
+System port and ready
+~~~~~~~~~~~~~~~~~~~~~
+
+``o_mem_ready`` is low while the memory is under test (its collar is enabled
+and its controller is busy), while the fuse load runs, while the chain SIB is
+open, while the loader owns the chain, and during ``i_rst_n``. In a cycle in
+which ``o_mem_ready`` is high, the macro inputs follow ``i_sys_ce``,
+``i_sys_we``, ``i_sys_addr`` and ``i_sys_wdata`` combinationally. In a cycle in
+which it is low, the system inputs are ignored. ``o_mem_ready`` is a register
+output, and it falls at least one cycle before the first test access.
+
+March run
+~~~~~~~~~
+
+A start runs the algorithm for each group in increasing group number,
+skipping groups without an enabled collar. Within a group, every enabled
+collar runs in lock step over ``N``, the largest depth in the group. For each
+element ``0`` to ``last``, in the element's address order, and for each
+address index ``i`` (``0`` to ``N - 1`` up, ``N - 1`` to ``0`` down), the
+element's operations are issued in order, one per cycle.
+
+The address index becomes an address as follows, with ``cb`` the controller's
+column bits and ``rb`` the largest row-bit count in the group:
+
+- fast-column: ``address = i``;
+- fast-row: ``row = i % 2^rb`` and ``column = i / 2^rb``;
+- then ``address = address ^ (xor_mask & (N - 1))``.
+
+A collar ignores an operation whose row is beyond its own rows. Every address
+of every memory is thus visited exactly once per element.
+
+The expected data of I/O ``b`` at row ``r`` and column ``k``, with physical
+column ``p = b * mux + k``, is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Background
+     - Bit value
+   * - solid
+     - 0
+   * - checkerboard
+     - ``(r + p) % 2``
+   * - row stripe
+     - ``r % 2``
+   * - column stripe
+     - ``p % 2``
+
+and it is inverted for ``r1`` and ``w1``. A write writes the expected data.
+
+A run without failures takes at most ``10 N + 64`` cycles per group for March
+C-, counted from the first to the last macro access of the group. Each
+operation reaches each memory exactly once and in algorithm order, whatever
+pauses the fault FIFO causes.
+
+Fault records
+~~~~~~~~~~~~~
+
+A read whose data differs from the expected data in any bit yields a fault
+record, and sets the collar's ``fail`` and the controller's per-collar
+``fail``.
+
+.. list-table:: Fault record (27 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - ``more``
+     - More than two I/Os failed.
+   * - 6:1
+     - ``last_io``
+     - Highest failing I/O.
+   * - 12:7
+     - ``first_io``
+     - Lowest failing I/O.
+   * - 23:13
+     - ``row``
+     - Row of the failing read.
+   * - 26:24
+     - ``slot``
+     - Memory slot within the controller.
+
+Each controller moves at most one record per cycle into its FIFO, taking the
+collars in round-robin order. The records of one memory reach the FIFO in the
+order of its failing reads, and none is lost or duplicated. The order between
+memories is free. While the FIFO is full, the controller pauses, and the pause
+costs cycles but never changes the sequence of accesses.
+
+Fault FIFO and fail log
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each controller has a FIFO of ``FIFO_DEPTH`` records. In log-only operation
+the records stay in it until popped through the FIFO status segment or the
+fail-log registers. A full FIFO pauses the March until a record is popped.
+
+Redundancy analysis
+~~~~~~~~~~~~~~~~~~~
+
+With analysis on, the engine takes one record per cycle. For each memory it
+keeps six candidate repairs, one per order in which two spare rows (R) and two
+spare I/Os (C) are taken: RRCC, RCRC, RCCR, CRRC, CRCR, CCRR.
+
+- At the start of a memory's test, its current shadow register is taken as
+  already allocated in every candidate.
+- A record with more failing I/Os than free spare I/Os can cover, or a row
+  seen with more than two distinct failing I/Os, forces its row. An I/O seen
+  failing in more than two distinct rows forces its I/O.
+- A fault in a row that a spare row replaces forces its failing I/Os. A fault
+  in an I/O that a spare I/O replaces forces its row. A fault that lies in a
+  replaced row and a replaced I/O at once cannot be repaired.
+- Otherwise each uncovered fault takes the candidate's next spare in its order.
+- A candidate that cannot take a forced line or runs out of spares is
+  dropped.
+
+After the memory's last operation and a drained FIFO, the result is the
+surviving candidate with the fewest spares (ties go to the order above), or
+unrepairable when none survives. Per memory it is a status (0 clean, 1
+repaired, 2 unrepairable, 3 not tested), the solution in shadow format, and a
+changed flag, set when the solution adds lines to the current shadow value. A
+spare is never assigned twice, and no reported repair leaves a seen fault
+uncovered. The engine must repair at least 98 % of the fault maps that an
+exhaustive allocator finds repairable.
+
+Fuse
+----
+
+Record format
+~~~~~~~~~~~~~
+
+Fuse bit ``k`` is bit ``k % 32`` of OTP word ``k / 32``. Records are packed
+from bit 0, back to back, with these fields in bit order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Description
+   * - start
+     - 1
+     - 1. A blank OTP reads 0.
+   * - index
+     - 5
+     - Memory 0 to 23, LSB first.
+   * - enables
+     - 4
+     - spare row 0, spare row 1, spare I/O 0, spare I/O 1
+   * - fields
+     - per enable
+     - For each enabled spare in the order above, its row (R bits) or I/O
+       (I bits), LSB first.
+   * - CRC
+     - 8
+     - CRC-8, MSB first.
+
+The CRC uses the polynomial ``x^8 + x^2 + x + 1`` (``0x07``) with initial value
+``0xFF`` and no final XOR, over every record bit from the start bit to the
+last field bit, in fuse order. Bit-serially, for each bit ``d``:
+``f = crc[7] ^ d``, ``crc = (crc << 1) & 0xFF``, and ``crc ^= 0x07`` when
+``f`` is 1. A record is 18 to 52 bits long with the default table.
+
+A **skip record** is six ones (start bit and index 31). The loader passes over
+it. An index from 24 to 30 is invalid.
+
+Power-on load
+~~~~~~~~~~~~~
+
+The load starts when ``i_rst_n`` rises and ends within 2,000 cycles for a full
+fuse. It reads every OTP word and parses the records from bit 0:
+
+- A zero start bit ends the list.
+- A skip record is passed over.
+- An invalid index, a CRC mismatch or a record running past bit 1,023 stops
+  parsing and sets ``load_error``.
+- Otherwise the record becomes the newest one of its memory.
+
+The shadow register of each memory then receives the fields of its newest
+good record, or 0 if it has none. Records found before an error are still
+loaded, and the hold on the memories is released in every case. ``fuse_used``
+is the position where parsing ended. ``i_rst_n`` during the load restarts it,
+and ``i_trst_n`` has no effect on it.
+
+Apply
+~~~~~
+
+Apply rotates the chain once and replaces each memory's shadow value with its
+analysis solution where the memory's changed flag is set (a soft repair). For
+each such memory it sets the memory's ``unfused`` bit and clears its changed
+flag, so a second Apply never marks a fused repair again. Apply is refused while
+any March runs, the chain SIB is open, the load runs or Program runs.
+
+Program
+~~~~~~~
+
+Program appends one record for each memory whose ``unfused`` bit is set,
+encoding that memory's current shadow value. It reads the fuse from the end of
+the list to bit 1,023 first. If any bit there is set (an interrupted Program),
+it covers the list end up to the last set bit with skip records. It then
+checks that the skip records and the new records fit before bit 1,024, and
+reports fuse-full without writing anything otherwise. It programs word by
+word. Skip records are written from the last one back to the first, and each
+record's start bit is written after the rest of the record, so that an
+interrupted Program leaves the list as it was. It then reads back and compares.
+On success the ``unfused`` bits clear.
+
+.. list-table:: Program error codes
+   :header-rows: 1
+
+   * - Code
+     - Meaning
+   * - 0
+     - none
+   * - 1
+     - refused, the last load had an error
+   * - 2
+     - fuse-full, nothing written
+   * - 3
+     - read-back mismatch
+   * - 4
+     - refused, ``program_enable`` is 0
+   * - 5
+     - refused, a March, Apply, load or open chain SIB is in progress
+
+Program with no ``unfused`` bit set ends at once without error.
+
+OTP timing
+~~~~~~~~~~
+
+A request is taken in a cycle in which ``o_otp_req`` and ``i_otp_ready`` are
+both high. The OTP answers a read with ``i_otp_rvalid`` for one cycle, 1 to 8
+cycles later. A program request sets the bits that are 1 in ``o_otp_wdata``.
+The block issues no new request until the previous read has returned or, for
+a program, until ``i_otp_ready`` is high again.
+
+In-system sequencer
+-------------------
+
+Software writes the program and result addresses, then sets ``start``. The
+sequencer fetches 32-bit commands from the program address, runs them in order
+as master of the setup network and the bus, writes the result block and raises
+the ``ist_done`` interrupt status bit.
+
+Commands
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode (31:28)
+     - Command
+     - Header fields
+     - Payload
+   * - ``0``
+     - END
+     - none
+     - none
+   * - ``1``
+     - SCAN
+     - bit 27 record, bits 15:0 ``n`` (1 to 65,535)
+     - ``ceil(n / 32)`` words
+   * - ``2``
+     - PLAY
+     - bits 23:0 ``m`` (1 or more)
+     - ``ceil(m / 2)`` words
+   * - ``3``
+     - WAIT
+     - bits 27:0 cycles
+     - none
+   * - ``4``
+     - WAIT_DONE
+     - bits 26:24 controller mask, bits 23:0 timeout cycles
+     - none
+
+- **SCAN** performs Capture-DR, ``n`` shifts and Update-DR on the setup
+  network, exactly as the TAP's SETUP DR scan. Scan bit ``i`` is bit
+  ``i % 32`` of payload word ``i / 32``, and bit 0 is shifted in first. With
+  the record bit set, the bits shifted out are appended to the result block in
+  the same packing, starting a new word.
+- **PLAY** puts ``m`` bus words on the bus: word ``2k`` is bits 15:0 of payload
+  word ``k``, and word ``2k + 1`` its bits 31:16. Words go out one per cycle
+  when available, with gaps otherwise.
+- A SCAN after a PLAY starts only after the last PLAY word has left the return
+  register, ``latency`` cycles after it entered the input register.
+- **WAIT_DONE** waits until every selected controller is not busy and has
+  ``done`` set, or the timeout expires.
+
+Reads use INCR bursts of 4-byte beats, at most 16 beats, never crossing a
+4 KB boundary, with up to two bursts outstanding and ID 0. With read latency
+up to 16 cycles the sequencer keeps PLAY at one word per cycle. Writes use
+INCR bursts with all strobes set and ID 0, and every write response is
+checked.
+
+Result block
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - bits 7:0 error code, bit 8 done, bits 31:16 recorded data words
+   * - 1
+     - byte address of the command that ended the run
+   * - 2 on
+     - recorded SCAN data
+
+.. list-table:: Sequencer error codes
+   :header-rows: 1
+
+   * - Code
+     - Meaning
+   * - 0
+     - none (END reached)
+   * - 1
+     - AXI read error response
+   * - 2
+     - AXI write error response
+   * - 3
+     - unknown command
+   * - 4
+     - WAIT_DONE timeout
+   * - 5
+     - preempted by the TAP
+   * - 6
+     - start refused (locked or not built)
+
+On an abort the outstanding AXI transactions complete before the result
+block is written. A write error is reported in ``IST_STATUS`` and the
+interrupt, since the result block itself may be lost.
+
+APB registers
+-------------
+
+Registers are 32 bits at word addresses. An access to an unmapped address
+completes with ``o_apb_pslverr``. Reserved bits read 0. ``o_apb_pready`` is
+high in the access phase except during reset. The C header ``include/shk_regs.h``
+gives this map to software.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - ``0x000``
+     - ``BUILD``
+     - RO
+     - 0 ``ist_en``, 1 ``bira_en``, 2 ``compare_en``, 15:8 ``latency``
+   * - ``0x004``
+     - ``IST_CTRL``
+     - RW
+     - 0 ``start`` (write 1, reads 0), 1 ``lock`` (write 1 sets, only
+       ``i_rst_n`` clears)
+   * - ``0x008``
+     - ``IST_STATUS``
+     - RO
+     - 0 ``busy``, 1 ``done``, 15:8 ``error``
+   * - ``0x00C``
+     - ``IST_PROG_ADDR``
+     - RW
+     - 31:2 program address, 1:0 read 0
+   * - ``0x010``
+     - ``IST_RESULT_ADDR``
+     - RW
+     - 31:2 result address, 1:0 read 0
+   * - ``0x014``
+     - ``IRQ_STATUS``
+     - W1C
+     - 0 ``ist_done``, 1 ``bist_done``, 2 ``fuse_done``
+   * - ``0x018``
+     - ``IRQ_ENABLE``
+     - RW
+     - 2:0, one per status bit
+   * - ``0x020``
+     - ``FUSE_STATUS``
+     - RO
+     - 0 ``load_busy``, 1 ``load_done``, 2 ``load_error``, 3 ``apply_busy``,
+       4 ``program_busy``, 5 ``program_done``, 8:6 ``program_error``,
+       26:16 ``fuse_used``
+   * - ``0x024``
+     - ``FUSE_CMD``
+     - WO
+     - 0 ``apply``, 1 ``program`` (acts only with 31:24 = ``0xA5``)
+   * - ``0x028``
+     - ``UNFUSED``
+     - RO
+     - 23:0, one per memory
+   * - ``0x030 + 4c``
+     - ``BIST_STATUS[c]``
+     - RO
+     - 0 ``busy``, 1 ``done``, 9:2 ``fail``, 10 ``refused``
+   * - ``0x040``
+     - ``NODE_STATUS``
+     - RO
+     - 7:0 ``fail``, 15:8 ``overrun``, 23:16 ``framing``
+   * - ``0x080 + 4m``
+     - ``REPAIR_STATUS[m]``
+     - RO
+     - 1:0 status, 2 changed, 3 unfused
+   * - ``0x100 + 8c``
+     - ``FAILLOG_HEAD[c]``
+     - RO
+     - 0 valid, 27:1 head record, 31:28 count
+   * - ``0x104 + 8c``
+     - ``FAILLOG_POP[c]``
+     - WO
+     - 0 ``pop``, removes the head record if there is one
+
+``bist_done`` is set when any controller's run ends, and ``fuse_done`` when
+the load, Apply or Program ends. ``IST_CTRL.start`` while busy is ignored, and
+while locked, not built or while the TAP owns the network it ends the run at
+once with error 6 or 5.
+
+Contention
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - TAP and sequencer on the setup network
+     - The TAP wins. A running sequence ends with error 5 and every SIB
+       closes.
+   * - TAP opens the chain SIB during a load, Apply, Program or March
+     - Refused. The SIB stays closed and reads back closed.
+   * - March start while the chain SIB is open or the loader owns the chain
+     - Refused, ``refused`` set.
+   * - Apply or Program during a March, or with the chain SIB open
+     - Refused (Program error 5; Apply does nothing and sets no bit).
+   * - Program requested during Apply or the load
+     - Refused with error 5.
+   * - APB W1C write and a hardware set of the same ``IRQ_STATUS`` bit in one
+       cycle
+     - The bit stays set.
+   * - Fail-log pop from the setup network and from APB in one cycle
+     - One record is removed.
+   * - Two collars fail in the same cycle
+     - Both records are kept. The arbiter takes them in successive cycles and
+       the March pauses as needed.
+   * - A status counter changes in the Capture-DR cycle
+     - The value from the start of the cycle is captured.
+   * - System access in a cycle with ``o_mem_ready`` low
+     - Dropped.
+   * - Configuration write while the unit is busy
+     - Not allowed. Its effect on that unit is unspecified; nothing else is
+       affected.
+   * - Pin-bus enable set while the sequencer plays
+     - The sequence ends with error 5 and the input register takes the pins.
+   * - ``i_trst_n`` during the fuse load
+     - No effect on the load.

@@ -1,0 +1,17 @@
+shk_pkg.sv
+shk_sync2.sv
+shk_latch.sv
+shk_ram_1r1w.sv
+shk_cfg_sib.sv
+shk_cfg_seg.sv
+shk_cfg_status.sv
+shk_cfg.sv
+shk_tap.sv
+shk_pipe.sv
+shk_node.sv
+shk_mbc.sv
+shk_col.sv
+shk_bira_fifo.sv
+shk_bira.sv
+shk_rep.sv
+shk_top.sv

@@ -1,0 +1,237 @@
+// Shared widths, types and memory tables of the Shikoku-PSN block.
+package shk_pkg;
+
+  // TOP-LEVEL SIZES
+  localparam int unsigned NUM_NODES = 8;
+  localparam int unsigned NUM_CTRLS = 3;
+  localparam int unsigned MEMS_PER_CTRL = 8;
+  localparam int unsigned NUM_MEMS = NUM_CTRLS * MEMS_PER_CTRL;
+  localparam int unsigned CHANNELS = 16;
+  localparam int unsigned BUS_WIDTH = 16;
+
+  // MEMORY PORT WIDTHS (largest memory of any table)
+  localparam int unsigned MEM_ADDR_W = 14;
+  localparam int unsigned MEM_DATA_W = 64;
+  localparam int unsigned ROW_W = 11;
+  localparam int unsigned IO_W = 6;
+  localparam int unsigned COL_W = 3;
+  localparam int unsigned SLOT_W = 3;
+
+  // OTP
+  localparam int unsigned OTP_WORDS = 32;
+  localparam int unsigned OTP_ADDR_W = 5;
+  localparam int unsigned OTP_DATA_W = 32;
+  localparam int unsigned FUSE_BITS = OTP_WORDS * OTP_DATA_W;
+
+  // AXI AND APB
+  localparam int unsigned AXI_ADDR_W = 32;
+  localparam int unsigned AXI_DATA_W = 32;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+
+  // TAP
+  localparam int unsigned IR_W = 4;
+  localparam logic [IR_W-1:0] IR_IDCODE = 4'b0001;
+  localparam logic [IR_W-1:0] IR_SETUP = 4'b1000;
+  localparam logic [IR_W-1:0] IR_PINBUS = 4'b1001;
+  localparam logic [IR_W-1:0] IR_BYPASS = 4'b1111;
+  localparam logic [IR_W-1:0] IR_CAPTURE = 4'b0101;
+  localparam logic [31:0] IDCODE_DEFAULT = 32'h1535_0001;
+
+  // NODE
+  localparam int unsigned NODE_LATENCY = 5;
+  localparam int unsigned OFFSET_W = 8;
+  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned WINDOW_W = 8;
+  localparam int unsigned LATENCY_W = 8;
+
+  // CONTROL WORDS
+  localparam logic [11:0] CTRL_SYNC = 12'hA5C;
+  localparam logic [1:0] OP_START = 2'b01;
+  localparam logic [1:0] OP_CAPTURE = 2'b10;
+  localparam logic [1:0] OP_END = 2'b11;
+
+  // MARCH MICROCODE
+  localparam int unsigned NUM_ELEMENTS = 16;
+  localparam int unsigned OPS_PER_ELEMENT = 6;
+  localparam int unsigned ELEMENT_W = 16;
+  localparam int unsigned GROUP_W = 3;
+
+  typedef enum logic [1:0] {
+    BG_SOLID = 2'd0,
+    BG_CHECKER = 2'd1,
+    BG_ROW_STRIPE = 2'd2,
+    BG_COL_STRIPE = 2'd3
+  } background_e;
+
+  typedef struct packed {
+    logic [1:0] op5;  // {polarity, write}
+    logic [1:0] op4;
+    logic [1:0] op3;
+    logic [1:0] op2;
+    logic [1:0] op1;
+    logic [1:0] op0;
+    logic [2:0] count;  // operations, 1 to 6
+    logic down;
+  } element_t;
+
+  localparam logic [NUM_ELEMENTS*ELEMENT_W-1:0] MARCH_C_MINUS = {
+    {10{ELEMENT_W'(0)}},
+    ELEMENT_W'({10'b00_00_00_00_00_00, 3'd1, 1'b0}),  // e5 any(r0)
+    ELEMENT_W'({8'b0, 2'b01, 2'b10, 3'd2, 1'b1}),  // e4 down(r1,w0)
+    ELEMENT_W'({8'b0, 2'b11, 2'b00, 3'd2, 1'b1}),  // e3 down(r0,w1)
+    ELEMENT_W'({8'b0, 2'b01, 2'b10, 3'd2, 1'b0}),  // e2 up(r1,w0)
+    ELEMENT_W'({8'b0, 2'b11, 2'b00, 3'd2, 1'b0}),  // e1 up(r0,w1)
+    ELEMENT_W'({10'b00_00_00_00_00_01, 3'd1, 1'b0})  // e0 any(w0)
+  };
+  localparam logic [3:0] MARCH_C_MINUS_LAST = 4'd5;
+
+  // SETUP NETWORK
+  typedef struct packed {
+    logic capture;
+    logic shift;
+    logic update;
+    logic tdi;
+  } scan_strobe_t;
+
+  typedef struct packed {
+    logic capture;
+    logic shift;
+    logic update;
+  } scan_ctl_t;
+
+  localparam int unsigned SEG_GLOBAL = 0;
+  localparam int unsigned SEG_NODE_BASE = 1;
+  localparam int unsigned SEG_CTRL_BASE = SEG_NODE_BASE + 2 * NUM_NODES;
+  localparam int unsigned SEGS_PER_CTRL = 4 + 2 * MEMS_PER_CTRL;
+  localparam int unsigned SEG_LOADER_CFG = SEG_CTRL_BASE + NUM_CTRLS * SEGS_PER_CTRL;
+  localparam int unsigned SEG_LOADER_STATUS = SEG_LOADER_CFG + 1;
+  localparam int unsigned SEG_CHAIN = SEG_LOADER_CFG + 2;
+  localparam int unsigned NUM_SEGS = SEG_CHAIN + 1;
+
+  function automatic int unsigned seg_node_cfg(input int unsigned node);
+    return SEG_NODE_BASE + 2 * node;
+  endfunction
+
+  function automatic int unsigned seg_node_status(input int unsigned node);
+    return SEG_NODE_BASE + 2 * node + 1;
+  endfunction
+
+  function automatic int unsigned seg_ctrl(input int unsigned ctrl, input int unsigned offset);
+    return SEG_CTRL_BASE + SEGS_PER_CTRL * ctrl + offset;
+  endfunction
+
+  // offsets within a controller's group of segments
+  localparam int unsigned CTRL_CFG = 0;
+  localparam int unsigned CTRL_STATUS = 1;
+  localparam int unsigned BIRA_CFG = 2;
+  localparam int unsigned BIRA_STATUS = 3;
+  localparam int unsigned COL_CFG = 4;  // collar j at COL_CFG + 2j
+  localparam int unsigned COL_STATUS = 5;  // collar j at COL_STATUS + 2j
+
+  // segment lengths
+  localparam int unsigned GLOBAL_SEG_W = 4 + 4 + 16 + LATENCY_W + 3;
+  localparam int unsigned NODE_CFG_W = 1 + 1 + 4 + OFFSET_W + OFFSET_W + 16 + WINDOW_W;
+  localparam int unsigned NODE_STATUS_W = 1 + 1 + 1 + 1 + COUNT_W + COUNT_W;
+  localparam int unsigned CTRL_CFG_W = NUM_ELEMENTS * ELEMENT_W + 4 + 2 + 1 + MEM_ADDR_W;
+  localparam int unsigned CTRL_STATUS_W = 1 + 1 + 1 + MEMS_PER_CTRL + GROUP_W + 1;
+  localparam int unsigned BIRA_CFG_W = 1;
+  localparam int unsigned RECORD_W = SLOT_W + ROW_W + IO_W + IO_W + 1;
+  localparam int unsigned BIRA_STATUS_W = 1 + 1 + 4 + RECORD_W + 3 * MEMS_PER_CTRL;
+  localparam int unsigned COL_CFG_W = 1 + GROUP_W + 1;
+  localparam int unsigned COL_STATUS_W = 2;
+  localparam int unsigned LOADER_CFG_W = 1;
+  localparam int unsigned LOADER_STATUS_W = 11 + 11 + NUM_MEMS;
+
+  // TEST BUS
+  typedef struct packed {
+    logic valid;
+    logic [BUS_WIDTH-1:0] data;
+  } bus_word_t;
+
+  typedef struct packed {
+    logic [3:0] words;  // W - 1
+    logic [3:0] mask_words;  // Wm - 1
+    logic [15:0] slices;  // P - 1
+  } geometry_t;
+
+  // MEMORY TEST
+  typedef struct packed {
+    logic busy;  // controller running, enabled collars are under test
+    logic valid;  // an operation this cycle
+    logic write;
+    logic polarity;  // 1 = inverted background
+    logic [GROUP_W-1:0] group;
+    logic [1:0] background;
+    logic [MEM_ADDR_W-1:0] addr;  // {row, column}, column in the low bits
+  } mem_op_t;
+
+  typedef struct packed {
+    logic [ROW_W-1:0] row;
+    logic [IO_W-1:0] first_io;
+    logic [IO_W-1:0] last_io;
+    logic more;  // more than two failing I/Os
+  } fault_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    fault_t fault;
+  } record_t;
+
+  // MEMORY TABLE
+  typedef struct packed {
+    logic [3:0] row_bits;
+    logic [1:0] col_bits;
+    logic [6:0] width;
+    logic [1:0] max_read_latency;
+  } mem_cfg_t;
+
+  typedef mem_cfg_t [NUM_MEMS-1:0] mem_table_t;
+
+  function automatic mem_table_t default_mem_table();
+    mem_table_t table_out;
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      case (m / MEMS_PER_CTRL)
+        0: table_out[m] = '{row_bits: 4'd11, col_bits: 2'd3, width: 7'd64, max_read_latency: 2'd1};
+        1: table_out[m] = '{row_bits: 4'd10, col_bits: 2'd2, width: 7'd64, max_read_latency: 2'd1};
+        default: table_out[m] = '{row_bits: 4'd8, col_bits: 2'd2, width: 7'd32, max_read_latency: 2'd1};
+      endcase
+    end
+    return table_out;
+  endfunction
+
+  // Small memories for fast tests, with mixed depths and latency-2 collars.
+  function automatic mem_table_t small_mem_table();
+    mem_table_t table_out;
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      case (m)
+        0, 1, 2, 3: table_out[m] = '{row_bits: 4'd4, col_bits: 2'd2, width: 7'd16, max_read_latency: 2'd1};
+        4, 5: table_out[m] = '{row_bits: 4'd3, col_bits: 2'd2, width: 7'd16, max_read_latency: 2'd2};
+        6, 7: table_out[m] = '{row_bits: 4'd5, col_bits: 2'd2, width: 7'd8, max_read_latency: 2'd2};
+        8, 9, 10, 11: table_out[m] = '{row_bits: 4'd4, col_bits: 2'd1, width: 7'd8, max_read_latency: 2'd1};
+        12, 13, 14, 15: table_out[m] = '{row_bits: 4'd4, col_bits: 2'd1, width: 7'd8, max_read_latency: 2'd2};
+        default: table_out[m] = '{row_bits: 4'd3, col_bits: 2'd2, width: 7'd32, max_read_latency: 2'd1};
+      endcase
+    end
+    return table_out;
+  endfunction
+
+  localparam mem_table_t MEM_TABLE_DEFAULT = default_mem_table();
+  localparam mem_table_t MEM_TABLE_SMALL = small_mem_table();
+
+  function automatic int unsigned io_bits(input mem_cfg_t cfg);
+    return $clog2(int'(cfg.width));
+  endfunction
+
+  function automatic int unsigned shadow_width(input mem_cfg_t cfg);
+    return 4 + 2 * int'(cfg.row_bits) + 2 * io_bits(cfg);
+  endfunction
+
+  function automatic int unsigned chain_length(input mem_table_t table_in);
+    int unsigned total = 0;
+    for (int m = 0; m < NUM_MEMS; m++) total += shadow_width(table_in[m]);
+    return total;
+  endfunction
+
+endpackage

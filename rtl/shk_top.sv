@@ -1,0 +1,425 @@
+// Top level of the Shikoku-PSN scan and memory-repair block.
+module shk_top
+  import shk_pkg::*;
+#(
+  parameter bit IST_EN = 1'b1,
+  parameter bit BIRA_EN = 1'b1,
+  parameter bit COMPARE_EN = 1'b1,
+  parameter int unsigned PIPE_STAGES = 0,
+  parameter int unsigned FIFO_DEPTH = 8,
+  parameter logic [31:0] IDCODE = IDCODE_DEFAULT,
+  parameter mem_table_t MEM_TABLE = MEM_TABLE_DEFAULT
+) (
+  // clock and resets
+  input  logic clk,
+  input  logic i_rst_n,
+  input  logic i_trst_n,
+
+  // TAP
+  input  logic i_tck,
+  input  logic i_tms,
+  input  logic i_tdi,
+  output logic o_tdo,
+  output logic o_tdo_en,
+
+  // test bus pins
+  input  logic [BUS_WIDTH-1:0] i_tbus_data,
+  input  logic i_tbus_valid,
+  output logic [BUS_WIDTH-1:0] o_tbus_data,
+  output logic o_tbus_valid,
+
+  // cores
+  output logic [NUM_NODES-1:0][CHANNELS-1:0] o_core_scan_in,
+  output logic [NUM_NODES-1:0] o_core_scan_en,
+  output logic [NUM_NODES-1:0] o_core_shift_en,
+  output logic [NUM_NODES-1:0] o_core_capture_req,
+  input  logic [NUM_NODES-1:0][CHANNELS-1:0] i_core_scan_out,
+  input  logic [NUM_NODES-1:0] i_core_capture_ack,
+
+  // memories, system side
+  input  logic [NUM_MEMS-1:0] i_sys_ce,
+  input  logic [NUM_MEMS-1:0] i_sys_we,
+  input  logic [NUM_MEMS-1:0][MEM_ADDR_W-1:0] i_sys_addr,
+  input  logic [NUM_MEMS-1:0][MEM_DATA_W-1:0] i_sys_wdata,
+  output logic [NUM_MEMS-1:0] o_mem_ready,
+
+  // memories, macro side
+  output logic [NUM_MEMS-1:0] o_mem_ce,
+  output logic [NUM_MEMS-1:0] o_mem_we,
+  output logic [NUM_MEMS-1:0][MEM_ADDR_W-1:0] o_mem_addr,
+  output logic [NUM_MEMS-1:0][MEM_DATA_W-1:0] o_mem_wdata,
+  input  logic [NUM_MEMS-1:0][MEM_DATA_W-1:0] i_mem_rdata,
+  output logic [NUM_MEMS-1:0][1:0] o_mem_row_en,
+  output logic [NUM_MEMS-1:0][1:0][ROW_W-1:0] o_mem_row,
+  output logic [NUM_MEMS-1:0][1:0] o_mem_io_en,
+  output logic [NUM_MEMS-1:0][1:0][IO_W-1:0] o_mem_io,
+
+  // OTP
+  output logic o_otp_req,
+  output logic o_otp_we,
+  output logic [OTP_ADDR_W-1:0] o_otp_addr,
+  output logic [OTP_DATA_W-1:0] o_otp_wdata,
+  input  logic i_otp_ready,
+  input  logic i_otp_rvalid,
+  input  logic [OTP_DATA_W-1:0] i_otp_rdata,
+
+  // AXI4 manager
+  output logic o_axi_arvalid,
+  input  logic i_axi_arready,
+  output logic [AXI_ID_W-1:0] o_axi_arid,
+  output logic [AXI_ADDR_W-1:0] o_axi_araddr,
+  output logic [7:0] o_axi_arlen,
+  output logic [2:0] o_axi_arsize,
+  output logic [1:0] o_axi_arburst,
+  output logic [3:0] o_axi_arcache,
+  output logic [2:0] o_axi_arprot,
+  input  logic i_axi_rvalid,
+  output logic o_axi_rready,
+  input  logic [AXI_ID_W-1:0] i_axi_rid,
+  input  logic [AXI_DATA_W-1:0] i_axi_rdata,
+  input  logic [1:0] i_axi_rresp,
+  input  logic i_axi_rlast,
+  output logic o_axi_awvalid,
+  input  logic i_axi_awready,
+  output logic [AXI_ID_W-1:0] o_axi_awid,
+  output logic [AXI_ADDR_W-1:0] o_axi_awaddr,
+  output logic [7:0] o_axi_awlen,
+  output logic [2:0] o_axi_awsize,
+  output logic [1:0] o_axi_awburst,
+  output logic [3:0] o_axi_awcache,
+  output logic [2:0] o_axi_awprot,
+  output logic o_axi_wvalid,
+  input  logic i_axi_wready,
+  output logic [AXI_DATA_W-1:0] o_axi_wdata,
+  output logic [AXI_DATA_W/8-1:0] o_axi_wstrb,
+  output logic o_axi_wlast,
+  input  logic i_axi_bvalid,
+  output logic o_axi_bready,
+  input  logic [AXI_ID_W-1:0] i_axi_bid,
+  input  logic [1:0] i_axi_bresp,
+
+  // APB4 subordinate
+  input  logic i_apb_psel,
+  input  logic i_apb_penable,
+  input  logic i_apb_pwrite,
+  input  logic [APB_ADDR_W-1:0] i_apb_paddr,
+  input  logic [APB_DATA_W-1:0] i_apb_pwdata,
+  input  logic [APB_DATA_W/8-1:0] i_apb_pstrb,
+  input  logic [2:0] i_apb_pprot,
+  output logic [APB_DATA_W-1:0] o_apb_prdata,
+  output logic o_apb_pready,
+  output logic o_apb_pslverr,
+  output logic o_irq
+);
+
+  // SETUP NETWORK WIRING
+  scan_strobe_t tap_scan;
+  scan_strobe_t ist_scan;
+  scan_ctl_t scan_ctl;
+  logic tap_scan_tdo;
+  logic ist_scan_tdo;
+  logic tap_owner;
+  logic ist_owner;
+  logic pinbus_en;
+  logic [NUM_SEGS-1:0] seg_sel;
+  logic [NUM_SEGS-1:0] seg_si;
+  logic [NUM_SEGS-1:0] seg_so;
+  geometry_t geometry;
+  logic [LATENCY_W-1:0] latency;
+  logic chain_lock;
+  logic chain_busy;
+  logic loader_owns_chain;
+  logic load_hold;
+
+  // TEST BUS WIRING
+  bus_word_t tbus_in;
+  bus_word_t tbus_out;
+  bus_word_t ist_bus;
+  bus_word_t [NUM_NODES-1:0] node_bus_in;
+  bus_word_t [NUM_NODES-1:0] node_bus_out;
+  logic [NUM_NODES-1:0] node_enable;
+  logic [NUM_NODES-1:0] node_fail;
+  logic [NUM_NODES-1:0] node_overrun;
+  logic [NUM_NODES-1:0] node_framing_error;
+
+  // MEMORY TEST WIRING
+  mem_op_t [NUM_CTRLS-1:0] mem_op;
+  logic [NUM_CTRLS-1:0] mem_hold;
+  logic [NUM_CTRLS-1:0] ctrl_busy;
+  logic [NUM_CTRLS-1:0] ctrl_done;
+  logic [NUM_MEMS-1:0] col_enable;
+  logic [NUM_MEMS-1:0][GROUP_W-1:0] col_group;
+  logic [NUM_MEMS-1:0] col_fail;
+  logic [NUM_MEMS-1:0] col_rec_valid;
+  fault_t [NUM_MEMS-1:0] col_rec;
+  logic [NUM_MEMS-1:0] col_rec_take;
+  logic [NUM_MEMS-1:0] col_hold;
+  record_t [NUM_CTRLS-1:0] record;
+  logic [NUM_CTRLS-1:0] record_valid;
+  logic [NUM_CTRLS-1:0] record_ready;
+  record_t [NUM_CTRLS-1:0] log_head;
+  logic [NUM_CTRLS-1:0] log_head_valid;
+  logic [NUM_CTRLS-1:0][3:0] log_count;
+  logic chain_shift;
+  logic [NUM_MEMS:0] chain_link;  // chain_link[m + 1] feeds collar m
+
+  // TAP
+  shk_tap #(
+    .IDCODE(IDCODE)
+  ) u_tap (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .i_trst_n(i_trst_n),
+    .i_tck(i_tck),
+    .i_tms(i_tms),
+    .i_tdi(i_tdi),
+    .o_tdo(o_tdo),
+    .o_tdo_en(o_tdo_en),
+    .o_scan(tap_scan),
+    .i_scan_tdo(tap_scan_tdo),
+    .o_owner(tap_owner),
+    .o_pinbus_en(pinbus_en)
+  );
+
+  // SETUP NETWORK
+  shk_cfg #(
+    .IST_EN(IST_EN),
+    .BIRA_EN(BIRA_EN),
+    .COMPARE_EN(COMPARE_EN)
+  ) u_cfg (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .i_tap_scan(tap_scan),
+    .i_tap_owner(tap_owner),
+    .o_tap_tdo(tap_scan_tdo),
+    .i_ist_scan(ist_scan),
+    .i_ist_owner(ist_owner),
+    .o_ist_tdo(ist_scan_tdo),
+    .o_scan_ctl(scan_ctl),
+    .o_seg_sel(seg_sel),
+    .o_seg_si(seg_si),
+    .i_seg_so(seg_so),
+    .i_chain_lock(chain_lock),
+    .i_latency(latency),
+    .o_geometry(geometry)
+  );
+
+  // Segment 0 is the global segment inside the network top.
+  assign seg_so[SEG_GLOBAL] = 1'b0;
+
+  // TEST BUS PIPE
+  assign tbus_in.valid = i_tbus_valid;
+  assign tbus_in.data = i_tbus_data;
+  assign o_tbus_valid = tbus_out.valid;
+  assign o_tbus_data = tbus_out.data;
+
+  shk_pipe #(
+    .PIPE_STAGES(PIPE_STAGES)
+  ) u_pipe (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .i_pinbus_en(pinbus_en),
+    .i_tbus(tbus_in),
+    .i_ist_bus(ist_bus),
+    .o_node_bus(node_bus_in),
+    .i_node_bus(node_bus_out),
+    .i_node_enable(node_enable),
+    .o_tbus(tbus_out),
+    .o_latency(latency)
+  );
+
+  // SCAN NODES
+  for (genvar n = 0; n < NUM_NODES; n++) begin : g_node
+    shk_node #(
+      .COMPARE_EN(COMPARE_EN)
+    ) u_node (
+      .clk(clk),
+      .i_rst_n(i_rst_n),
+      .i_scan_ctl(scan_ctl),
+      .i_cfg_sel(seg_sel[seg_node_cfg(n)]),
+      .i_cfg_si(seg_si[seg_node_cfg(n)]),
+      .o_cfg_so(seg_so[seg_node_cfg(n)]),
+      .i_status_sel(seg_sel[seg_node_status(n)]),
+      .i_status_si(seg_si[seg_node_status(n)]),
+      .o_status_so(seg_so[seg_node_status(n)]),
+      .i_geometry(geometry),
+      .i_bus(node_bus_in[n]),
+      .o_bus(node_bus_out[n]),
+      .o_enable(node_enable[n]),
+      .o_scan_in(o_core_scan_in[n]),
+      .o_scan_en(o_core_scan_en[n]),
+      .o_shift_en(o_core_shift_en[n]),
+      .o_capture_req(o_core_capture_req[n]),
+      .i_scan_out(i_core_scan_out[n]),
+      .i_capture_ack(i_core_capture_ack[n]),
+      .o_fail(node_fail[n]),
+      .o_overrun(node_overrun[n]),
+      .o_framing_error(node_framing_error[n])
+    );
+  end
+
+  // MARCH CONTROLLERS, COLLARS AND FAULT FIFOS
+  for (genvar c = 0; c < NUM_CTRLS; c++) begin : g_ctrl
+    localparam int unsigned FIRST = c * MEMS_PER_CTRL;
+
+    shk_mbc #(
+      .CTRL(c),
+      .MEM_TABLE(MEM_TABLE)
+    ) u_mbc (
+      .clk(clk),
+      .i_rst_n(i_rst_n),
+      .i_scan_ctl(scan_ctl),
+      .i_cfg_sel(seg_sel[seg_ctrl(c, CTRL_CFG)]),
+      .i_cfg_si(seg_si[seg_ctrl(c, CTRL_CFG)]),
+      .o_cfg_so(seg_so[seg_ctrl(c, CTRL_CFG)]),
+      .i_status_sel(seg_sel[seg_ctrl(c, CTRL_STATUS)]),
+      .i_status_si(seg_si[seg_ctrl(c, CTRL_STATUS)]),
+      .o_status_so(seg_so[seg_ctrl(c, CTRL_STATUS)]),
+      .i_col_enable(col_enable[FIRST+:MEMS_PER_CTRL]),
+      .i_col_group(col_group[FIRST+:MEMS_PER_CTRL]),
+      .i_col_fail(col_fail[FIRST+:MEMS_PER_CTRL]),
+      .o_op(mem_op[c]),
+      .i_col_hold(col_hold[FIRST+:MEMS_PER_CTRL]),
+      .o_hold(mem_hold[c]),
+      .i_rec_valid(col_rec_valid[FIRST+:MEMS_PER_CTRL]),
+      .i_rec(col_rec[FIRST+:MEMS_PER_CTRL]),
+      .o_rec_take(col_rec_take[FIRST+:MEMS_PER_CTRL]),
+      .o_record(record[c]),
+      .o_record_valid(record_valid[c]),
+      .i_record_ready(record_ready[c]),
+      .i_start_block(chain_busy),
+      .o_busy(ctrl_busy[c]),
+      .o_done(ctrl_done[c])
+    );
+
+    shk_bira #(
+      .BIRA_EN(BIRA_EN),
+      .FIFO_DEPTH(FIFO_DEPTH)
+    ) u_bira (
+      .clk(clk),
+      .i_rst_n(i_rst_n),
+      .i_scan_ctl(scan_ctl),
+      .i_cfg_sel(seg_sel[seg_ctrl(c, BIRA_CFG)]),
+      .i_cfg_si(seg_si[seg_ctrl(c, BIRA_CFG)]),
+      .o_cfg_so(seg_so[seg_ctrl(c, BIRA_CFG)]),
+      .i_status_sel(seg_sel[seg_ctrl(c, BIRA_STATUS)]),
+      .i_status_si(seg_si[seg_ctrl(c, BIRA_STATUS)]),
+      .o_status_so(seg_so[seg_ctrl(c, BIRA_STATUS)]),
+      .i_record(record[c]),
+      .i_record_valid(record_valid[c]),
+      .o_record_ready(record_ready[c]),
+      .i_pop(1'b0),
+      .o_head(log_head[c]),
+      .o_head_valid(log_head_valid[c]),
+      .o_count(log_count[c])
+    );
+
+    for (genvar j = 0; j < MEMS_PER_CTRL; j++) begin : g_col
+      localparam int unsigned M = FIRST + j;
+
+      shk_col #(
+        .CFG(MEM_TABLE[M])
+      ) u_col (
+        .clk(clk),
+        .i_rst_n(i_rst_n),
+        .i_scan_ctl(scan_ctl),
+        .i_cfg_sel(seg_sel[seg_ctrl(c, COL_CFG + 2 * j)]),
+        .i_cfg_si(seg_si[seg_ctrl(c, COL_CFG + 2 * j)]),
+        .o_cfg_so(seg_so[seg_ctrl(c, COL_CFG + 2 * j)]),
+        .i_status_sel(seg_sel[seg_ctrl(c, COL_STATUS + 2 * j)]),
+        .i_status_si(seg_si[seg_ctrl(c, COL_STATUS + 2 * j)]),
+        .o_status_so(seg_so[seg_ctrl(c, COL_STATUS + 2 * j)]),
+        .i_op(mem_op[c]),
+        .i_hold(mem_hold[c]),
+        .o_enable(col_enable[M]),
+        .o_group(col_group[M]),
+        .o_fail(col_fail[M]),
+        .o_rec_valid(col_rec_valid[M]),
+        .o_rec(col_rec[M]),
+        .i_rec_take(col_rec_take[M]),
+        .o_hold(col_hold[M]),
+        .i_block(chain_busy),
+        .i_load_hold(load_hold),
+        .i_chain_shift(chain_shift),
+        .i_chain_si(chain_link[M+1]),
+        .o_chain_so(chain_link[M]),
+        .i_sys_ce(i_sys_ce[M]),
+        .i_sys_we(i_sys_we[M]),
+        .i_sys_addr(i_sys_addr[M]),
+        .i_sys_wdata(i_sys_wdata[M]),
+        .o_mem_ready(o_mem_ready[M]),
+        .o_mem_ce(o_mem_ce[M]),
+        .o_mem_we(o_mem_we[M]),
+        .o_mem_addr(o_mem_addr[M]),
+        .o_mem_wdata(o_mem_wdata[M]),
+        .i_mem_rdata(i_mem_rdata[M]),
+        .o_row_en(o_mem_row_en[M]),
+        .o_row(o_mem_row[M]),
+        .o_io_en(o_mem_io_en[M]),
+        .o_io(o_mem_io[M])
+      );
+    end
+  end
+
+  // REPAIR CHAIN
+  shk_rep u_rep (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .i_scan_ctl(scan_ctl),
+    .i_chain_sel(seg_sel[SEG_CHAIN]),
+    .i_chain_si(seg_si[SEG_CHAIN]),
+    .o_chain_so(seg_so[SEG_CHAIN]),
+    .i_loader_owns(loader_owns_chain),
+    .o_chain_shift(chain_shift),
+    .o_chain_si(chain_link[NUM_MEMS]),
+    .i_chain_so(chain_link[0]),
+    .o_chain_busy(chain_busy)
+  );
+
+  // The chain SIB cannot open while the loader owns the chain or any March runs.
+  assign chain_lock = loader_owns_chain | (|ctrl_busy);
+
+  // FUSE MANAGER (not built: no load, no loader segments)
+  assign loader_owns_chain = 1'b0;
+  assign load_hold = 1'b0;
+  assign seg_so[SEG_LOADER_CFG] = seg_si[SEG_LOADER_CFG];
+  assign seg_so[SEG_LOADER_STATUS] = seg_si[SEG_LOADER_STATUS];
+  assign o_otp_req = 1'b0;
+  assign o_otp_we = 1'b0;
+  assign o_otp_addr = '0;
+  assign o_otp_wdata = '0;
+
+  // IN-SYSTEM SEQUENCER (not built: AXI idle, never owns the network)
+  assign ist_scan = '0;
+  assign ist_owner = 1'b0;
+  assign ist_bus = '0;
+  assign o_axi_arvalid = 1'b0;
+  assign o_axi_arid = '0;
+  assign o_axi_araddr = '0;
+  assign o_axi_arlen = '0;
+  assign o_axi_arsize = '0;
+  assign o_axi_arburst = '0;
+  assign o_axi_arcache = '0;
+  assign o_axi_arprot = '0;
+  assign o_axi_rready = 1'b0;
+  assign o_axi_awvalid = 1'b0;
+  assign o_axi_awid = '0;
+  assign o_axi_awaddr = '0;
+  assign o_axi_awlen = '0;
+  assign o_axi_awsize = '0;
+  assign o_axi_awburst = '0;
+  assign o_axi_awcache = '0;
+  assign o_axi_awprot = '0;
+  assign o_axi_wvalid = 1'b0;
+  assign o_axi_wdata = '0;
+  assign o_axi_wstrb = '0;
+  assign o_axi_wlast = 1'b0;
+  assign o_axi_bready = 1'b0;
+
+  // REGISTERS (not built: every access completes with an error)
+  assign o_apb_prdata = '0;
+  assign o_apb_pready = 1'b1;
+  assign o_apb_pslverr = 1'b1;
+  assign o_irq = 1'b0;
+
+endmodule
