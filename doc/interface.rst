@@ -596,10 +596,10 @@ With every SIB closed the path is 80 bits, one per slot, in the order below.
      - repair chain
      - 832 (default table)
 
-For example, with only slot 1 open the path is 81 bits: position 0 is the
-global SIB, positions 1 to 46 are node 0's configuration (bit 0 at position
-1), position 47 is slot 1's SIB and positions 48 to 125 are the SIBs of slots 2
-to 79.
+For example, with only slot 1 open the path is 126 bits: position 0 is the
+global SIB, position 1 is slot 1's SIB, positions 2 to 47 are node 0's
+configuration (bit 0 at position 2), and positions 48 to 125 are the SIBs of
+slots 2 to 79.
 
 Locks
 ~~~~~
