@@ -1,0 +1,448 @@
+// March controller for the eight collars of one controller, with its record arbiter.
+module shk_mbc
+  import shk_pkg::*;
+#(
+  parameter int unsigned CTRL = 0,
+  parameter mem_table_t MEM_TABLE = MEM_TABLE_DEFAULT
+) (
+  input  logic clk,
+  input  logic i_rst_n,
+
+  // setup network
+  input  scan_ctl_t i_scan_ctl,
+  input  logic i_cfg_sel,
+  input  logic i_cfg_si,
+  output logic o_cfg_so,
+  input  logic i_status_sel,
+  input  logic i_status_si,
+  output logic o_status_so,
+
+  // collar settings and results
+  input  logic [MEMS_PER_CTRL-1:0] i_col_enable,
+  input  logic [MEMS_PER_CTRL-1:0][GROUP_W-1:0] i_col_group,
+  input  logic [MEMS_PER_CTRL-1:0] i_col_fail,
+
+  // operation bus and hold
+  output mem_op_t o_op,
+  input  logic [MEMS_PER_CTRL-1:0] i_col_hold,
+  output logic o_hold,
+
+  // fault records
+  input  logic [MEMS_PER_CTRL-1:0] i_rec_valid,
+  input  fault_t [MEMS_PER_CTRL-1:0] i_rec,
+  output logic [MEMS_PER_CTRL-1:0] o_rec_take,
+  output record_t o_record,
+  output logic o_record_valid,
+  input  logic i_record_ready,
+
+  // run control
+  input  logic i_start_block,
+  output logic o_busy,
+  output logic o_done
+);
+
+  // GEOMETRY
+  localparam int unsigned FIRST = CTRL * MEMS_PER_CTRL;
+  localparam int unsigned COL_BITS = int'(MEM_TABLE[FIRST].col_bits);
+  localparam int unsigned RB_W = $bits(MEM_TABLE[FIRST].row_bits);
+
+  function automatic int unsigned max_row_bits();
+    int unsigned result = 0;
+    for (int j = 0; j < MEMS_PER_CTRL; j++) begin
+      if (int'(MEM_TABLE[FIRST+j].row_bits) > result) begin
+        result = int'(MEM_TABLE[FIRST+j].row_bits);
+      end
+    end
+    return result;
+  endfunction
+
+  localparam int unsigned INDEX_W = max_row_bits() + COL_BITS;
+  localparam logic [INDEX_W-1:0] COL_MASK = INDEX_W'((1 << COL_BITS) - 1);
+  localparam logic [INDEX_W-1:0] ALL_ONES = '1;
+  localparam int unsigned ELEMENT_INDEX_W = $clog2(NUM_ELEMENTS);
+  localparam int unsigned GROUPS = 1 << GROUP_W;
+  localparam int unsigned OP_INDEX_W = $clog2(OPS_PER_ELEMENT);
+  localparam logic [OP_INDEX_W-1:0] OP_INDEX_MAX = OP_INDEX_W'(OPS_PER_ELEMENT - 1);
+
+  // Records can still arrive a few cycles after the last access (read latency 2,
+  // then the latency-2 collar's record register), so the run ends only after
+  // this many cycles without an operation, a hold or a pending record.
+  localparam int unsigned QUIET_CYCLES = 4;
+  localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES + 1);
+
+  // CONFIGURATION AND STATUS LAYOUT
+  typedef struct packed {
+    logic [MEM_ADDR_W-1:0] xor_mask;
+    logic fast_row;
+    logic [1:0] background;
+    logic [ELEMENT_INDEX_W-1:0] last;
+    logic [NUM_ELEMENTS-1:0][ELEMENT_W-1:0] microcode;
+  } ctrl_cfg_t;
+
+  typedef struct packed {
+    logic refused;
+    logic [GROUP_W-1:0] group;
+    logic [MEMS_PER_CTRL-1:0] fail;
+    logic done;
+    logic busy;
+    logic start;
+  } ctrl_status_t;
+
+  localparam ctrl_cfg_t CFG_RESET = '{
+    xor_mask: '0,
+    fast_row: 1'b0,
+    background: BG_SOLID,
+    last: MARCH_C_MINUS_LAST,
+    microcode: MARCH_C_MINUS
+  };
+  localparam ctrl_status_t STATUS_COMMANDS = '{start: 1'b1, default: '0};
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_SELECT,
+    ST_SETUP,
+    ST_RUN,
+    ST_DRAIN
+  } state_e;
+
+  // SEGMENT WIRING
+  logic [CTRL_CFG_W-1:0] cfg_value;
+  ctrl_cfg_t cfg;
+  ctrl_status_t status;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [CTRL_STATUS_W-1:0] command;  // only start is a command
+  // verilator lint_on UNUSEDSIGNAL
+  logic start;
+
+  // RUN STATE
+  state_e state_r;
+  logic busy_r;
+  logic done_r;
+  logic refused_r;
+  logic [MEMS_PER_CTRL-1:0] fail_r;
+  logic issued_r;  // an operation of this run has reached the bus
+  logic [GROUP_W-1:0] group_r;
+  logic group_valid_r;  // group_r names a group of this run
+  logic [RB_W-1:0] row_bits_r;
+  logic [QUIET_W-1:0] quiet_r;
+
+  // SEQUENCE STATE
+  logic [ELEMENT_INDEX_W-1:0] element_r;
+  logic [OP_INDEX_W-1:0] op_index_r;
+  logic [INDEX_W-1:0] index_r;
+
+  // OPERATION REGISTER
+  logic op_valid_r;
+  logic op_write_r;
+  logic op_polarity_r;
+  logic [INDEX_W-1:0] op_addr_r;
+
+  // NEXT-STATE SIGNALS
+  logic advance;
+  logic [GROUPS-1:0] groups_present;
+  logic [GROUPS-1:0] groups_left;
+  logic [GROUPS-1:0] groups_first;
+  logic [GROUP_W-1:0] next_group;
+  logic [RB_W-1:0] next_row_bits;
+  logic [INDEX_W-1:0] row_mask;
+  logic [INDEX_W-1:0] index_mask;
+  element_t element;
+  logic next_down;  // order of the following element
+  logic [2*(1<<OP_INDEX_W)-1:0] element_ops;  // padded to a power of two
+  logic [1:0] op_code;
+  logic op_last;
+  logic index_last;
+  logic element_last;
+  logic [INDEX_W-1:0] index_step;
+  logic [INDEX_W-1:0] address;
+  logic quiet;
+
+  // CONFIGURATION SEGMENT
+  shk_cfg_seg #(
+    .WIDTH(CTRL_CFG_W),
+    .RESET(CFG_RESET),
+    .RO_MASK('0)
+  ) u_cfg (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .i_scan_ctl(i_scan_ctl),
+    .i_sel(i_cfg_sel),
+    .i_si(i_cfg_si),
+    .o_so(o_cfg_so),
+    .i_ro_value('0),
+    .o_value(cfg_value),
+    // verilator lint_off PINCONNECTEMPTY
+    .o_written()
+    // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign cfg = ctrl_cfg_t'(cfg_value);
+
+  // STATUS SEGMENT
+  assign status = '{
+    refused: refused_r,
+    group: group_r,
+    fail: fail_r,
+    done: done_r,
+    busy: busy_r,
+    start: 1'b0
+  };
+
+  shk_cfg_status #(
+    .WIDTH(CTRL_STATUS_W),
+    .CMD_MASK(STATUS_COMMANDS)
+  ) u_status (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .i_scan_ctl(i_scan_ctl),
+    .i_sel(i_status_sel),
+    .i_si(i_status_si),
+    .o_so(o_status_so),
+    .i_value(status),
+    // verilator lint_off PINCONNECTEMPTY
+    .o_captured(),
+    // verilator lint_on PINCONNECTEMPTY
+    .o_command(command)
+  );
+
+  assign start = command[0];
+
+  // RECORD ARBITER
+  shk_mbc_arb u_arb (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .i_rec_valid(i_rec_valid),
+    .i_rec(i_rec),
+    .o_rec_take(o_rec_take),
+    .o_record(o_record),
+    .o_record_valid(o_record_valid),
+    .i_record_ready(i_record_ready)
+  );
+
+  // HOLD
+  // Everything that moves the operation sequence stalls while hold is high, so
+  // the operation on the bus repeats exactly in the next cycle.
+  assign o_hold = |i_col_hold;
+  assign advance = !o_hold;
+
+  // GROUP SELECTION
+  always_comb begin
+    groups_present = '0;
+    for (int j = 0; j < MEMS_PER_CTRL; j++) begin
+      if (i_col_enable[j]) begin
+        groups_present[i_col_group[j]] = 1'b1;
+      end
+    end
+
+    groups_left = groups_present;
+    if (group_valid_r) begin
+      groups_left = groups_present & ~((GROUPS'(2) << group_r) - 1'b1);
+    end
+    groups_first = groups_left & (~groups_left + 1'b1);
+
+    next_group = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (groups_first[g]) begin
+        next_group = next_group | GROUP_W'(g);
+      end
+    end
+  end
+
+  // GROUP DEPTH
+  always_comb begin
+    next_row_bits = '0;
+    for (int j = 0; j < MEMS_PER_CTRL; j++) begin
+      if (i_col_enable[j] && (i_col_group[j] == group_r) &&
+          (MEM_TABLE[FIRST+j].row_bits > next_row_bits)) begin
+        next_row_bits = MEM_TABLE[FIRST+j].row_bits;
+      end
+    end
+  end
+
+  assign row_mask = ~(ALL_ONES << row_bits_r);
+  assign index_mask = (row_mask << COL_BITS) | COL_MASK;
+
+  // ELEMENT DECODE
+  always_comb begin
+    element = element_t'(cfg.microcode[element_r]);
+    next_down = cfg.microcode[element_r+1'b1][0];
+    element_ops = '0;
+    element_ops[2*OPS_PER_ELEMENT-1:0] = {
+      element.op5, element.op4, element.op3, element.op2, element.op1, element.op0
+    };
+    op_code = element_ops[2*op_index_r+:2];
+
+    // The reserved counts run as one operation (0) and six operations (7).
+    op_last = (op_index_r == OP_INDEX_MAX) || ((OP_INDEX_W'(1) + op_index_r) >= element.count);
+    index_last = element.down ? (index_r == '0) : (index_r == index_mask);
+    element_last = (element_r == cfg.last);
+    index_step = element.down ? (index_r - 1'b1) : (index_r + 1'b1);
+  end
+
+  // ADDRESS MAPPING
+  always_comb begin
+    address = index_r;
+    if (cfg.fast_row) begin
+      address = ((index_r & row_mask) << COL_BITS) | ((index_r >> row_bits_r) & COL_MASK);
+    end
+    address = address ^ (cfg.xor_mask[INDEX_W-1:0] & index_mask);
+  end
+
+  // RUN CONTROL
+  always_ff @(posedge clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+      busy_r <= 1'b0;
+      done_r <= 1'b0;
+      refused_r <= 1'b0;
+      group_r <= '0;
+      group_valid_r <= 1'b0;
+      row_bits_r <= '0;
+      element_r <= '0;
+      op_index_r <= '0;
+      index_r <= '0;
+      quiet_r <= '0;
+    end else begin
+      unique case (state_r)
+        ST_IDLE: begin
+          if (start && i_start_block) begin
+            refused_r <= 1'b1;
+          end else if (start) begin
+            state_r <= ST_SELECT;
+            busy_r <= 1'b1;
+            done_r <= 1'b0;
+            refused_r <= 1'b0;
+            group_valid_r <= 1'b0;
+          end
+        end
+
+        ST_SELECT: begin
+          if (advance) begin
+            if (|groups_left) begin
+              state_r <= ST_SETUP;
+              group_r <= next_group;
+              group_valid_r <= 1'b1;
+            end else begin
+              state_r <= ST_DRAIN;
+            end
+          end
+        end
+
+        ST_SETUP: begin
+          if (advance) begin
+            state_r <= ST_RUN;
+            row_bits_r <= next_row_bits;
+            element_r <= '0;
+            op_index_r <= '0;
+            index_r <= cfg.microcode[0][0] ? ~(ALL_ONES << (int'(next_row_bits) + COL_BITS)) : '0;
+          end
+        end
+
+        ST_RUN: begin
+          if (advance) begin
+            if (!op_last) begin
+              op_index_r <= op_index_r + 1'b1;
+            end else if (!index_last) begin
+              op_index_r <= '0;
+              index_r <= index_step;
+            end else if (!element_last) begin
+              op_index_r <= '0;
+              element_r <= element_r + 1'b1;
+              index_r <= next_down ? index_mask : '0;
+            end else begin
+              state_r <= ST_SELECT;
+            end
+          end
+        end
+
+        ST_DRAIN: begin
+          if (!quiet) begin
+            quiet_r <= '0;
+          end else if (quiet_r == QUIET_W'(QUIET_CYCLES - 1)) begin
+            state_r <= ST_IDLE;
+            busy_r <= 1'b0;
+            done_r <= 1'b1;
+            quiet_r <= '0;
+          end else begin
+            quiet_r <= quiet_r + 1'b1;
+          end
+        end
+
+        default: begin
+          state_r <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign quiet = !op_valid_r && !o_hold && !(|i_rec_valid);
+
+  // OPERATION REGISTER
+  always_ff @(posedge clk) begin
+    if (!i_rst_n) begin
+      op_valid_r <= 1'b0;
+      op_write_r <= 1'b0;
+      op_polarity_r <= 1'b0;
+      op_addr_r <= '0;
+    end else if (advance) begin
+      op_valid_r <= (state_r == ST_RUN);
+      op_write_r <= op_code[0];
+      op_polarity_r <= op_code[1];
+      op_addr_r <= address;
+    end
+  end
+
+  assign o_op = '{
+    busy: busy_r,
+    valid: op_valid_r,
+    write: op_write_r,
+    polarity: op_polarity_r,
+    group: group_r,
+    background: cfg.background,
+    addr: MEM_ADDR_W'(op_addr_r)
+  };
+
+  // FAIL STATUS
+  // A collar's own fail may still show the previous run for a cycle or two
+  // after the start, so it is sampled only once this run has issued.
+  always_ff @(posedge clk) begin
+    if (!i_rst_n) begin
+      fail_r <= '0;
+      issued_r <= 1'b0;
+    end else if (state_r == ST_IDLE) begin
+      if (start && !i_start_block) begin
+        fail_r <= '0;
+        issued_r <= 1'b0;
+      end
+    end else begin
+      fail_r <= fail_r | o_rec_take | (i_col_fail & {MEMS_PER_CTRL{issued_r}});
+      issued_r <= issued_r | op_valid_r;
+    end
+  end
+
+  assign o_busy = busy_r;
+  assign o_done = done_r;
+
+  // ASSERTIONS
+  a_op_stable_on_hold : assert property (@(posedge clk) disable iff (!i_rst_n)
+    (o_hold && o_op.valid) |=> (o_op == $past(o_op)));
+
+  a_busy_before_op : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_op.valid |-> (o_op.busy && $past(o_op.busy) && $past(o_op.busy, 2)));
+
+  a_addr_in_group : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_op.valid |-> ((op_addr_r & ~index_mask) == '0));
+
+  a_busy_not_done : assert property (@(posedge clk) disable iff (!i_rst_n)
+    !(o_busy && o_done));
+
+  a_record_taken : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_record_valid |-> (o_rec_take[o_record.slot] && i_record_ready));
+
+  a_idle_quiet : assert property (@(posedge clk) disable iff (!i_rst_n)
+    !o_busy |-> !o_op.valid);
+
+  a_state_known : assert property (@(posedge clk) disable iff (!i_rst_n)
+    state_r inside {ST_IDLE, ST_SELECT, ST_SETUP, ST_RUN, ST_DRAIN});
+
+endmodule
