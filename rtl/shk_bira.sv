@@ -1,0 +1,111 @@
+// Fault FIFO and fail log of one March controller.
+module shk_bira
+  import shk_pkg::*;
+#(
+  // verilator lint_off UNUSEDPARAM
+  parameter bit BIRA_EN = 1'b1,  // the analysis engine is not built, so every build logs only
+  // verilator lint_on UNUSEDPARAM
+  parameter int unsigned FIFO_DEPTH = 8
+) (
+  input  logic clk,
+  input  logic i_rst_n,
+
+  // setup network
+  input  scan_ctl_t i_scan_ctl,
+  input  logic i_cfg_sel,
+  input  logic i_cfg_si,
+  output logic o_cfg_so,
+  input  logic i_status_sel,
+  input  logic i_status_si,
+  output logic o_status_so,
+
+  // records from the controller
+  input  record_t i_record,
+  input  logic i_record_valid,
+  output logic o_record_ready,
+
+  // fail log
+  input  logic i_pop,
+  output record_t o_head,
+  output logic o_head_valid,
+  output logic [3:0] o_count
+);
+
+  // status fields
+  localparam int unsigned ST_POP = 0;
+  localparam int unsigned RESULT_W = 3 * MEMS_PER_CTRL;
+  localparam logic [BIRA_STATUS_W-1:0] STATUS_CMD_MASK = BIRA_STATUS_W'(1) << ST_POP;
+
+  logic [BIRA_STATUS_W-1:0] status_value;
+  logic [BIRA_STATUS_W-1:0] status_command;
+  logic status_captured;
+  logic captured_valid_r;  // head valid at the last capture
+  logic scan_pop;
+
+  // CONFIGURATION SEGMENT
+  shk_cfg_seg #(
+    .WIDTH(BIRA_CFG_W),
+    .RESET(1'b1),
+    .RO_MASK(1'b1)
+  ) u_cfg_seg (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .i_scan_ctl(i_scan_ctl),
+    .i_sel(i_cfg_sel),
+    .i_si(i_cfg_si),
+    .o_so(o_cfg_so),
+    .i_ro_value(1'b1),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .o_value(),
+    .o_written()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // STATUS SEGMENT
+  assign status_value = {RESULT_W'(0), o_head, o_count, o_head_valid, 1'b0};
+
+  shk_cfg_status #(
+    .WIDTH(BIRA_STATUS_W),
+    .CMD_MASK(STATUS_CMD_MASK)
+  ) u_status_seg (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .i_scan_ctl(i_scan_ctl),
+    .i_sel(i_status_sel),
+    .i_si(i_status_si),
+    .o_so(o_status_so),
+    .i_value(status_value),
+    .o_captured(status_captured),
+    .o_command(status_command)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!i_rst_n) begin
+      captured_valid_r <= 1'b0;
+    end else if (status_captured) begin
+      captured_valid_r <= o_head_valid;
+    end
+  end
+
+  assign scan_pop = status_command[ST_POP] & captured_valid_r;
+
+  // FIFO
+  shk_bira_fifo #(
+    .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .i_push(i_record_valid),
+    .i_record(i_record),
+    .o_ready(o_record_ready),
+    .i_pop(scan_pop | i_pop),
+    .o_head(o_head),
+    .o_head_valid(o_head_valid),
+    .o_count(o_count)
+  );
+
+  // ASSERTIONS
+  a_push_with_room : assert property (@(posedge clk) disable iff (!i_rst_n)
+    i_record_valid |-> o_record_ready);
+
+endmodule
