@@ -9,6 +9,8 @@ shk_cfg.sv
 shk_tap.sv
 shk_pipe.sv
 shk_node.sv
+shk_mbc_arb.sv
+shk_mbc_encode.sv
 shk_mbc.sv
 shk_col.sv
 shk_bira_fifo.sv

@@ -1,4 +1,4 @@
-// Memory collar with test mux, read compare, fault record and shadow repair register.
+// Memory collar with test mux, read compare, failing-read record and shadow repair register.
 module shk_col
   import shk_pkg::*;
 #(
@@ -23,7 +23,7 @@ module shk_col
   output logic [GROUP_W-1:0] o_group,
   output logic o_fail,
   output logic o_rec_valid,
-  output fault_t o_rec,
+  output fail_read_t o_rec,
   input  logic i_rec_take,
   output logic o_hold,
 
@@ -65,7 +65,6 @@ module shk_col
   localparam int unsigned ADDR_BITS = ROW_BITS + COL_BITS;
   localparam int unsigned SHADOW_W = shadow_width(CFG);
   localparam bit LATENCY2_EN = int'(CFG.max_read_latency) >= 2;
-  localparam int unsigned PAD_W = 1 << IO_BITS;
 
   // The physical column is b * mux + k, so the expected bit alternates between I/Os only
   // without a column mux. Otherwise one bit serves the whole word.
@@ -91,12 +90,6 @@ module shk_col
     logic [1:0] expected;  // expected bit of even and odd I/Os
   } read_info_t;
 
-  typedef struct packed {
-    logic [IO_BITS-1:0] first_io;
-    logic [IO_BITS-1:0] last_io;
-    logic more;
-  } fail_code_t;
-
   logic [COL_CFG_W-1:0] cfg_value;
   logic enable;
   logic [GROUP_W-1:0] group;
@@ -117,7 +110,6 @@ module shk_col
   read_info_t compare_info_r;
   logic [WIDTH-1:0] expect_word;
   logic [WIDTH-1:0] mismatch;
-  fail_code_t fail_code;
   logic compare_fail;
   logic compare_stuck;
   logic [SHADOW_W-1:0] shadow_r;
@@ -131,37 +123,6 @@ module shk_col
       BG_COL_STRIPE: return column_odd;
       default: return 1'b0;
     endcase
-  endfunction
-
-  // Lowest and highest set bit and more than two set bits, by a balanced tree.
-  function automatic fail_code_t encode_fails(input logic [PAD_W-1:0] bits);
-    logic any_set[2*PAD_W];
-    logic two_set[2*PAD_W];
-    logic three_set[2*PAD_W];
-    logic [IO_BITS-1:0] low[2*PAD_W];
-    logic [IO_BITS-1:0] high[2*PAD_W];
-    fail_code_t code;
-    for (int unsigned n = 0; n < PAD_W; n++) begin
-      any_set[PAD_W+n] = bits[n];
-      two_set[PAD_W+n] = 1'b0;
-      three_set[PAD_W+n] = 1'b0;
-      low[PAD_W+n] = '0;
-      high[PAD_W+n] = '0;
-    end
-    for (int unsigned height = 1; height <= IO_BITS; height++) begin
-      for (int unsigned n = PAD_W >> height; n < (PAD_W >> (height - 1)); n++) begin
-        any_set[n] = any_set[2*n] | any_set[2*n+1];
-        two_set[n] = two_set[2*n] | two_set[2*n+1] | (any_set[2*n] & any_set[2*n+1]);
-        three_set[n] = three_set[2*n] | three_set[2*n+1] | (two_set[2*n] & any_set[2*n+1]) |
-            (any_set[2*n] & two_set[2*n+1]);
-        low[n] = any_set[2*n] ? low[2*n] : (low[2*n+1] | IO_BITS'(1 << (height - 1)));
-        high[n] = any_set[2*n+1] ? (high[2*n+1] | IO_BITS'(1 << (height - 1))) : high[2*n];
-      end
-    end
-    code.first_io = low[1];
-    code.last_io = high[1];
-    code.more = three_set[1];
-    return code;
   endfunction
 
   // CONFIGURATION AND STATUS SEGMENTS
@@ -270,7 +231,6 @@ module shk_col
   end
 
   assign mismatch = i_mem_rdata[WIDTH-1:0] ^ expect_word;
-  assign fail_code = encode_fails(PAD_W'(mismatch));
   assign compare_fail = compare_valid_r & |mismatch;
 
   // FAULT RECORD AND HOLD
@@ -279,7 +239,7 @@ module shk_col
     logic inside_r;
     read_info_t inside_info_r;
     logic record_valid_r;
-    fault_t record_r;
+    fail_read_t record_r;
     logic record_load;
 
     assign compare_stuck = compare_fail & record_valid_r & ~i_rec_take;
@@ -306,9 +266,7 @@ module shk_col
       end
       if (record_load) begin
         record_r.row <= ROW_W'(compare_info_r.row);
-        record_r.first_io <= IO_W'(fail_code.first_io);
-        record_r.last_io <= IO_W'(fail_code.last_io);
-        record_r.more <= fail_code.more;
+        record_r.bits <= MEM_DATA_W'(mismatch);
       end
     end
 
@@ -341,9 +299,7 @@ module shk_col
 
     assign o_rec_valid = compare_fail;
     assign o_rec.row = ROW_W'(compare_info_r.row);
-    assign o_rec.first_io = IO_W'(fail_code.first_io);
-    assign o_rec.last_io = IO_W'(fail_code.last_io);
-    assign o_rec.more = fail_code.more;
+    assign o_rec.bits = MEM_DATA_W'(mismatch);
     assign o_hold = compare_stuck;
 
     // ASSERTIONS

@@ -29,7 +29,7 @@ module shk_mbc
 
   // fault records
   input  logic [MEMS_PER_CTRL-1:0] i_rec_valid,
-  input  fault_t [MEMS_PER_CTRL-1:0] i_rec,
+  input  fail_read_t [MEMS_PER_CTRL-1:0] i_rec,
   output logic [MEMS_PER_CTRL-1:0] o_rec_take,
   output record_t o_record,
   output logic o_record_valid,
@@ -56,7 +56,18 @@ module shk_mbc
     return result;
   endfunction
 
+  function automatic int unsigned max_width();
+    int unsigned result = 0;
+    for (int j = 0; j < MEMS_PER_CTRL; j++) begin
+      if (int'(MEM_TABLE[FIRST+j].width) > result) begin
+        result = int'(MEM_TABLE[FIRST+j].width);
+      end
+    end
+    return result;
+  endfunction
+
   localparam int unsigned INDEX_W = max_row_bits() + COL_BITS;
+  localparam int unsigned DATA_W = max_width();
   localparam logic [INDEX_W-1:0] COL_MASK = INDEX_W'((1 << COL_BITS) - 1);
   localparam logic [INDEX_W-1:0] ALL_ONES = '1;
   localparam int unsigned ELEMENT_INDEX_W = $clog2(NUM_ELEMENTS);
@@ -208,7 +219,9 @@ module shk_mbc
   assign start = command[0];
 
   // RECORD ARBITER
-  shk_mbc_arb u_arb (
+  shk_mbc_arb #(
+    .WIDTH(DATA_W)
+  ) u_arb (
     .clk(clk),
     .i_rst_n(i_rst_n),
     .i_rec_valid(i_rec_valid),

@@ -1,16 +1,20 @@
-// Round-robin arbiter that moves one collar fault record per cycle into the fault FIFO.
+// Round-robin arbiter that moves one failing read per cycle into the fault FIFO as a fault record.
 module shk_mbc_arb
   import shk_pkg::*;
-(
+#(
+  parameter int unsigned WIDTH = MEM_DATA_W  // widest memory of the controller
+) (
   input  logic clk,
   input  logic i_rst_n,
   input  logic [MEMS_PER_CTRL-1:0] i_rec_valid,
-  input  fault_t [MEMS_PER_CTRL-1:0] i_rec,
+  input  fail_read_t [MEMS_PER_CTRL-1:0] i_rec,
   output logic [MEMS_PER_CTRL-1:0] o_rec_take,
   output record_t o_record,
   output logic o_record_valid,
   input  logic i_record_ready
 );
+
+  localparam int unsigned INDEX_W = $clog2(WIDTH);
 
   logic [SLOT_W-1:0] priority_r;  // slot served first
   logic [MEMS_PER_CTRL-1:0] request;
@@ -18,7 +22,10 @@ module shk_mbc_arb
   logic [MEMS_PER_CTRL-1:0] candidates;
   logic [MEMS_PER_CTRL-1:0] take;
   logic [SLOT_W-1:0] slot;
-  fault_t fault;
+  fail_read_t taken;
+  logic [INDEX_W-1:0] first_io;
+  logic [INDEX_W-1:0] last_io;
+  logic more;
 
   // GRANT
   // The take is combinational because it feeds the collars' hold in the same cycle.
@@ -29,17 +36,28 @@ module shk_mbc_arb
     take = candidates & (~candidates + MEMS_PER_CTRL'(1));
   end
 
-  // RECORD SELECT
+  // READ SELECT
   always_comb begin
     slot = '0;
-    fault = '0;
+    taken = '0;
     for (int j = 0; j < MEMS_PER_CTRL; j++) begin
       if (take[j]) begin
         slot = slot | SLOT_W'(j);
       end
-      fault = fault | (i_rec[j] & {$bits(fault_t){take[j]}});
+      taken = taken | (i_rec[j] & {$bits(fail_read_t){take[j]}});
     end
   end
+
+  // FAIL ENCODER
+  // One encoder serves all collars. Bits above the widest memory are 0.
+  shk_mbc_encode #(
+    .WIDTH(WIDTH)
+  ) u_encode (
+    .i_bits(taken.bits[WIDTH-1:0]),
+    .o_first(first_io),
+    .o_last(last_io),
+    .o_more(more)
+  );
 
   // POINTER
   always_ff @(posedge clk) begin
@@ -51,7 +69,10 @@ module shk_mbc_arb
   end
 
   assign o_rec_take = take;
-  assign o_record = '{slot: slot, fault: fault};
+  assign o_record = '{
+    slot: slot,
+    fault: '{row: taken.row, first_io: IO_W'(first_io), last_io: IO_W'(last_io), more: more}
+  };
   assign o_record_valid = |take;
 
   // ASSERTIONS
@@ -66,5 +87,8 @@ module shk_mbc_arb
 
   a_work_conserving : assert property (@(posedge clk) disable iff (!i_rst_n)
     (i_record_ready && |i_rec_valid) |-> |o_rec_take);
+
+  a_failing_read : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_record_valid |-> (taken.bits != '0));
 
 endmodule

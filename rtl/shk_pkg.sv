@@ -175,6 +175,11 @@ package shk_pkg;
   } fault_t;
 
   typedef struct packed {
+    logic [ROW_W-1:0] row;
+    logic [MEM_DATA_W-1:0] bits;  // failing I/Os, 0 above the memory's width
+  } fail_read_t;
+
+  typedef struct packed {
     logic [SLOT_W-1:0] slot;
     fault_t fault;
   } record_t;

@@ -151,7 +151,7 @@ module shk_top
   logic [NUM_MEMS-1:0][GROUP_W-1:0] col_group;
   logic [NUM_MEMS-1:0] col_fail;
   logic [NUM_MEMS-1:0] col_rec_valid;
-  fault_t [NUM_MEMS-1:0] col_rec;
+  fail_read_t [NUM_MEMS-1:0] col_rec;
   logic [NUM_MEMS-1:0] col_rec_take;
   logic [NUM_MEMS-1:0] col_hold;
   record_t [NUM_CTRLS-1:0] record;
@@ -378,6 +378,18 @@ module shk_top
 
   // The chain SIB cannot open while the loader owns the chain or any March runs.
   assign chain_lock = loader_owns_chain | (|ctrl_busy);
+
+  // UNBUILT UNITS
+  // The register block, sequencer and fuse manager are not built yet, so these
+  // inputs and status signals have no reader.
+  logic unused_inputs;
+
+  assign unused_inputs = ^{i_otp_ready, i_otp_rvalid, i_otp_rdata, i_axi_arready, i_axi_rvalid,
+                           i_axi_rid, i_axi_rdata, i_axi_rresp, i_axi_rlast, i_axi_awready,
+                           i_axi_wready, i_axi_bvalid, i_axi_bid, i_axi_bresp, i_apb_psel,
+                           i_apb_penable, i_apb_pwrite, i_apb_paddr, i_apb_pwdata, i_apb_pstrb,
+                           i_apb_pprot, ist_scan_tdo, node_fail, node_overrun,
+                           node_framing_error, ctrl_done, log_head, log_head_valid, log_count};
 
   // FUSE MANAGER (not built: no load, no loader segments)
   assign loader_owns_chain = 1'b0;
