@@ -1,0 +1,33 @@
+PDK_ROOT ?= /opt/pdk
+STDCELL_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
+SLOW_LIB := $(STDCELL_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+TECH_LEF := $(STDCELL_DIR)/lef/sg13g2_tech.lef
+
+# SIMULATOR
+# The test runner reads these. {seed} is replaced by the seed of each test.
+SIM_NAME := poppy
+SIM_CHECK := poppy sim --lint-only --timescale 1ns/1ps --top shk_tb
+SIM_RUN := poppy sim --timescale 1ns/1ps --top shk_tb --seed {seed}
+SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module shk_top
+export SIM_NAME SIM_CHECK SIM_RUN SIM_RANDOM_INIT
+
+# ELABORATION CHECK
+# The TAP output latch is the one intended latch, so its wrapper is a black box
+# here and every other latch is refused.
+ELAB_CHECK := gatesyn lint --top $(TOP) --rules chip --no-latches --blackbox shk_latch
+
+build/elab/%.log: FORCE
+	@mkdir -p $(@D)
+	@if $(ELAB_CHECK) $(addprefix -G,$(PARAMS_$*)) -F $(RTL_LIST) > $@ 2>&1; then \
+	  echo "elab $*: clean"; \
+	else \
+	  cat $@; echo "elab $*: FAILED (log in $@)"; exit 1; \
+	fi
+
+# SYNTHESIS
+SYNTH_OPTIONS := --lib $(SLOW_LIB) --lef $(TECH_LEF) --sdc syn/shk.sdc --same-polarity \
+  --threads $(JOBS)
+
+build/synth/report.txt: FORCE
+	@mkdir -p $(@D)
+	@tools/synth.sh $(@D) $(TOP) $(RTL_LIST) $(SYNTH_OPTIONS)
