@@ -1,7 +1,8 @@
 # CLOCK
 set clk_period 15.625
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 0.25 [get_clocks clk]
+set_clock_uncertainty -setup 0.25 [get_clocks clk]
+set_clock_uncertainty -hold 0.1 [get_clocks clk]
 set_clock_transition 0.15 [get_clocks clk]
 
 # PORT ENVIRONMENT
@@ -17,24 +18,31 @@ set_output_delay -clock clk -max 3.9 [all_outputs]
 set_output_delay -clock clk -min -0.2 [all_outputs]
 
 # MEMORY MACROS
-# Read data arrives after the macro access time, and the macro pins need their
-# own setup and hold. The hold path runs combinationally from i_mem_rdata to the
-# memory enables, so these two numbers set its budget.
-set_input_delay -clock clk -max 4.0 [get_ports {i_mem_rdata*}]
-set_input_delay -clock clk -min 1.0 [get_ports {i_mem_rdata*}]
-set_output_delay -clock clk -max 1.0 [get_ports {o_mem_*}]
-set_output_delay -clock clk -min -0.3 [get_ports {o_mem_*}]
+# Read data arrives after the access time of the PDK's SRAM macros (7.3 ns at
+# the slow corner and 2.7 ns at the fast one for 1024 x 64). The macro pins
+# have a negative setup time and a hold time of up to 0.85 ns. The hold path
+# runs combinationally from i_mem_rdata to the memory enables, so these
+# numbers set its budget.
+set_input_delay -clock clk -max 7.3 [get_ports {i_mem_rdata*}]
+set_input_delay -clock clk -min 2.7 [get_ports {i_mem_rdata*}]
+set_output_delay -clock clk -max 0.0 [get_ports {o_mem_*}]
+set_output_delay -clock clk -min -0.85 [get_ports {o_mem_*}]
 
 # TAP PINS
 # TCK, TMS, TDI and TRST are asynchronous to clk and enter through two-flop
-# synchronizers. Raw TCK also opens the TDO output latches, which is
-# asynchronous by design, so no path from these pins is timed.
+# synchronizers, so no data path from these pins is timed.
 set_input_delay -clock clk -max 0.0 [get_ports {i_tck i_tms i_tdi i_trst_n}]
 set_input_delay -clock clk -min 0.0 [get_ports {i_tck i_tms i_tdi i_trst_n}]
 set_false_path -from [get_ports {i_tck i_tms i_tdi i_trst_n}]
 
-# TDO leaves a clk register through the transparent latch. It must reach the pad
-# within 10 ns of clk so that it settles before the tester samples on the next
-# rising TCK edge.
-set_output_delay -clock clk -max [expr {$clk_period - 10.0}] [get_ports {o_tdo o_tdo_en}]
+# Raw TCK opens the TDO output latches while it is low. It is declared as a
+# clock at its 16 MHz limit only so that the path through the latches is
+# timed. TDO must leave its clk register and reach the pad within 10 ns, so
+# that it settles before the tester samples on the next rising TCK edge. The
+# clk to TCK relation means nothing else, so both legs get explicit limits.
+create_clock -name tck -period 62.5 [get_ports i_tck]
+set_max_delay 7.0 -from [get_clocks clk] -to [get_clocks tck]
+set_min_delay 0.0 -from [get_clocks clk] -to [get_clocks tck]
+set_max_delay 3.0 -from [get_clocks tck] -to [get_ports {o_tdo o_tdo_en}]
+set_output_delay -clock clk -max 0.0 [get_ports {o_tdo o_tdo_en}]
 set_output_delay -clock clk -min 0.0 [get_ports {o_tdo o_tdo_en}]

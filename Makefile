@@ -1,0 +1,49 @@
+SHELL := /bin/bash
+TOP := shk_top
+RTL_LIST := rtl/shk.f
+JOBS ?= $(shell nproc)
+
+# SHIPPED BUILDS
+BUILDS := default ist_off bira_off compare_off
+PARAMS_default :=
+PARAMS_ist_off := IST_EN=0
+PARAMS_bira_off := BIRA_EN=0
+PARAMS_compare_off := COMPARE_EN=0
+
+include tools/flow.mk
+
+.PHONY: lint test test-default-table elab synth mutants mutants-draw clean FORCE
+
+# LINT
+lint: $(BUILDS:%=build/lint/%.log)
+
+build/lint/%.log: FORCE
+	@mkdir -p $(@D)
+	@{ verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -F $(RTL_LIST) \
+	    $(addprefix -G,$(PARAMS_$*)) && \
+	  slang --quiet -Werror --top $(TOP) -F $(RTL_LIST) $(addprefix -G,$(PARAMS_$*)); \
+	} > $@ 2>&1 || { cat $@; echo "lint $*: FAILED (log in $@)"; exit 1; }
+	@echo "lint $*: clean"
+
+# SIMULATION
+test:
+	python3 dv/run_tests.py --out build/test -j $(JOBS)
+
+test-default-table:
+	python3 dv/run_tests.py --table default --out build/test-default-table -j $(JOBS)
+
+# ELABORATION AND SYNTHESIS
+elab: $(BUILDS:%=build/elab/%.log)
+
+synth: build/synth/report.txt
+
+# MUTANTS
+mutants:
+	python3 scripts/mutants_run.py -j $(JOBS)
+
+mutants-draw:
+	@test -n "$(UNIT)" -a -n "$(COUNT)" || { echo "usage: make mutants-draw UNIT=unit COUNT=n"; exit 1; }
+	scripts/mutants_draw.sh $(UNIT) $(COUNT)
+
+clean:
+	rm -rf build

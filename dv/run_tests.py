@@ -1,0 +1,367 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import glob
+import hashlib
+import json
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TB_TOP = "shk_tb"
+PASS_LINE = "TEST PASSED"
+FAIL_LINE = "TEST FAILED"
+DEFAULT_TIMEOUT = 600
+BUILD_TIMEOUT = 1800
+
+
+class Test:
+    def __init__(self, source, name, seed, simulator):
+        self.source = source
+        self.name = name
+        self.seed = seed
+        self.simulator = simulator
+        self.build_options = []
+        self.plusargs = []
+        self.timeout = None
+        self.random_init = False
+        self.default_table = False
+        self.result = None
+        self.reason = ""
+        self.seconds = 0.0
+        self.folder = ""
+        self.known = None
+
+    def label(self):
+        return f"{self.name} seed {self.seed} {self.simulator}"
+
+
+def main_simulator():
+    name = os.environ.get("SIM_NAME", "")
+    check = os.environ.get("SIM_CHECK", "")
+    run = os.environ.get("SIM_RUN", "")
+    if not (name and check and run):
+        sys.exit("run_tests: SIM_NAME, SIM_CHECK and SIM_RUN are not set; run it through make")
+    return name, shlex.split(check), shlex.split(run), shlex.split(os.environ.get("SIM_RANDOM_INIT", ""))
+
+
+# TEST LISTS
+def parse_list(path, simulator_name, errors):
+    tests = []
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.split("#", 1)[0].strip()
+            if not line:
+                continue
+            where = f"{os.path.relpath(path, ROOT)}:{number}"
+            words = line.split()
+            if len(words) < 2 or not re.fullmatch(r"\d+", words[1]):
+                errors.append(f"{where}: expected 'name seed [simulator] [options]'")
+                continue
+            test = Test(where, words[0], int(words[1]), simulator_name)
+            for word in words[2:]:
+                if word in (simulator_name, "sim"):
+                    test.simulator = simulator_name
+                elif word == "verilator":
+                    test.simulator = "verilator"
+                elif word == "table=default":
+                    test.default_table = True
+                    test.build_options.append("+define+DEFAULT_TABLE")
+                elif word == "table=small":
+                    pass
+                elif word == "init=random":
+                    test.random_init = True
+                elif re.fullmatch(r"timeout=\d+", word):
+                    test.timeout = int(word.split("=")[1])
+                elif re.fullmatch(r"-G\w+=\S+", word) or word.startswith("+define+"):
+                    test.build_options.append(word)
+                elif word.startswith("+"):
+                    test.plusargs.append(word)
+                else:
+                    errors.append(f"{where}: unknown option '{word}'")
+                    test = None
+                    break
+            if test:
+                tests.append(test)
+    return tests
+
+
+def parse_known(path):
+    known = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for raw in handle:
+                text, _, reason = raw.partition("#")
+                words = text.split()
+                if words:
+                    known[words[0]] = reason.strip()
+    return known
+
+
+# PROCESSES
+# Each command runs in a process group of its own, so that a time-out ends the
+# simulator with its children, and a stopped run leaves nothing behind.
+running = set()
+
+
+def stop_all(signal_number, _frame):
+    for pid in list(running):
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    print(f"run_tests: stopped by signal {signal_number}", flush=True)
+    os._exit(128 + signal_number)
+
+
+def run_logged(command, log_path, cwd, timeout):
+    """Returns the exit code, or None after a time-out."""
+    with open(log_path, "w") as log:
+        log.write("$ " + shlex.join(command) + "\n")
+        log.flush()
+        process = subprocess.Popen(
+            command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+            stdin=subprocess.DEVNULL, start_new_session=True)
+        running.add(process.pid)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+        finally:
+            running.discard(process.pid)
+
+
+def sources(rtl_dir):
+    files = ["-F", os.path.join(rtl_dir, "shk.f"), "-F", os.path.join(ROOT, "dv", "shk_tb.f")]
+    return files
+
+
+def model_files():
+    return sorted(glob.glob(os.path.join(ROOT, "dv", "model", "*.c")))
+
+
+# BUILDS
+class Build:
+    def __init__(self, simulator, options, folder):
+        self.simulator = simulator
+        self.options = options
+        self.folder = folder
+        self.ok = False
+        self.reason = ""
+
+
+def build_key(test):
+    return (test.simulator, tuple(sorted(test.build_options)))
+
+
+def compile_model(folder, jobs):
+    """Compiles the C model as C for Verilator, which would build .c files as C++."""
+    objects = []
+    include = subprocess.run(
+        ["verilator", "--getenv", "VERILATOR_ROOT"], capture_output=True, text=True, check=True
+    ).stdout.strip()
+    os.makedirs(folder, exist_ok=True)
+    for source in model_files():
+        target = os.path.join(folder, os.path.basename(source)[:-2] + ".o")
+        command = ["gcc", "-std=gnu11", "-O2", "-fPIC", f"-I{include}/include/vltstd",
+                   "-I", os.path.join(ROOT, "dv", "model"), "-c", source, "-o", target]
+        if run_logged(command, target + ".log", folder, BUILD_TIMEOUT) != 0:
+            return None, f"C model did not compile, see {target}.log"
+        objects.append(target)
+    if not objects:
+        return [], ""
+    archive = os.path.join(folder, "libshk_model.a")
+    if os.path.exists(archive):
+        os.remove(archive)
+    subprocess.run(["ar", "rcs", archive] + objects, check=True)
+    return [archive], ""
+
+
+def do_build(build, args, check_command, model_archive):
+    os.makedirs(build.folder, exist_ok=True)
+    log = os.path.join(build.folder, "build.log")
+    if build.simulator == "verilator":
+        if model_archive is None:
+            build.reason = "C model did not compile"
+            return build
+        command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+                   "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
+                   "--timescale", "1ns/1ps", "-j", str(args.jobs), "--top-module", TB_TOP,
+                   "-Mdir", build.folder, "-o", "V" + TB_TOP]
+        command += sources(args.rtl) + model_archive + list(build.options)
+    else:
+        command = check_command + sources(args.rtl) + model_files() + list(build.options)
+    code = run_logged(command, log, build.folder, BUILD_TIMEOUT)
+    build.ok = code == 0
+    if code is None:
+        build.reason = f"build timed out, see {os.path.relpath(log, ROOT)}"
+    elif code != 0:
+        build.reason = f"build failed, see {os.path.relpath(log, ROOT)}"
+    return build
+
+
+# RUNS
+def judge(test, code, log):
+    if code is None:
+        return "TIMEOUT", f"no end within {test.timeout} s"
+    with open(log, errors="replace") as handle:
+        lines = [line.strip() for line in handle]
+    passed = PASS_LINE in lines
+    failed = any(FAIL_LINE in line for line in lines)
+    if code == 0 and passed and not failed:
+        return "PASS", ""
+    if code != 0:
+        return "FAIL", f"exit code {code}"
+    if failed:
+        return "FAIL", f"printed {FAIL_LINE}"
+    return "FAIL", f"no '{PASS_LINE}' line"
+
+
+def do_run(test, build, args, run_command, random_init):
+    os.makedirs(test.folder, exist_ok=True)
+    log = os.path.join(test.folder, "test.log")
+    if not build.ok:
+        with open(log, "w") as handle:
+            handle.write(build.reason + "\n")
+        test.result, test.reason = "BUILD-ERROR", build.reason
+        return test
+    plusargs = [f"+TEST={test.name}"] + test.plusargs
+    if test.simulator == "verilator":
+        command = [os.path.join(build.folder, "V" + TB_TOP), f"+verilator+seed+{test.seed}",
+                   "+verilator+rand+reset+2"] + plusargs
+    else:
+        command = [word.replace("{seed}", str(test.seed)) for word in run_command]
+        command += sources(args.rtl) + model_files() + list(build.options) + plusargs
+        if test.random_init:
+            command += [word.replace("{seed}", str(test.seed)) for word in random_init]
+    start = time.monotonic()
+    code = run_logged(command, log, test.folder, test.timeout)
+    test.seconds = time.monotonic() - start
+    test.result, test.reason = judge(test, code, log)
+    return test
+
+
+def folder_name(test, taken):
+    base = re.sub(r"[^\w.-]", "_", f"{test.name}.{test.seed}")
+    name = base
+    index = 1
+    while name in taken:
+        index += 1
+        name = f"{base}.{index}"
+    taken.add(name)
+    return name
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Runs the testbench on the test lists.")
+    parser.add_argument("lists", nargs="*", help="test lists (default dv/tests/*.list)")
+    parser.add_argument("--rtl", default=os.path.join(ROOT, "rtl"), help="folder holding shk.f")
+    parser.add_argument("--out", default=os.path.join(ROOT, "build", "test"))
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT, help="seconds a test")
+    parser.add_argument("--only", action="append", default=[], help="run only this test")
+    parser.add_argument("--table", choices=["small", "default", "all"], default="small",
+                        help="run the tests on this memory table")
+    parser.add_argument("--simulator", choices=["any", "main", "verilator"], default="any",
+                        help="run only the tests on this simulator")
+    args = parser.parse_args()
+    args.rtl = os.path.abspath(args.rtl)
+    args.out = os.path.abspath(args.out)
+
+    signal.signal(signal.SIGTERM, stop_all)
+    signal.signal(signal.SIGINT, stop_all)
+    simulator_name, check_command, run_command, random_init = main_simulator()
+    known_path = os.path.join(ROOT, "dv", "tests", "known_failures.list")
+    lists = args.lists or sorted(
+        path for path in glob.glob(os.path.join(ROOT, "dv", "tests", "*.list"))
+        if os.path.abspath(path) != known_path)
+    known = parse_known(known_path)
+
+    errors = []
+    tests = []
+    for path in lists:
+        tests += parse_list(path, simulator_name, errors)
+    if args.only:
+        tests = [test for test in tests if test.name in args.only]
+        missing = set(args.only) - {test.name for test in tests}
+        errors += [f"no test named {name}" for name in sorted(missing)]
+    if args.simulator != "any":
+        wanted = simulator_name if args.simulator == "main" else "verilator"
+        tests = [test for test in tests if test.simulator == wanted]
+    if args.table != "all":
+        tests = [test for test in tests if test.default_table == (args.table == "default")]
+
+    os.makedirs(args.out, exist_ok=True)
+    taken = set()
+    for test in tests:
+        test.folder = os.path.join(args.out, folder_name(test, taken))
+        test.timeout = test.timeout or args.timeout
+        test.known = known.get(test.name)
+
+    # Build once per simulator and option set, then run every test on its build.
+    builds = {}
+    for test in tests:
+        key = build_key(test)
+        if key not in builds:
+            digest = hashlib.sha1(repr(key).encode()).hexdigest()[:8]
+            builds[key] = Build(key[0], key[1], os.path.join(args.out, "_build", f"{key[0]}.{digest}"))
+    model_archive = []
+    if any(build.simulator == "verilator" for build in builds.values()):
+        model_archive, reason = compile_model(os.path.join(args.out, "_build", "model"), args.jobs)
+        if model_archive is None:
+            print(f"run_tests: {reason}", flush=True)
+    # Tests start as soon as their own build is done, so a slow build holds up no other.
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        pending = {pool.submit(do_build, build, args, check_command, model_archive)
+                   for build in builds.values()}
+        while pending:
+            done, pending = concurrent.futures.wait(
+                pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                result = future.result()
+                if isinstance(result, Build):
+                    pending |= {pool.submit(do_run, test, result, args, run_command, random_init)
+                                for test in tests if builds[build_key(test)] is result}
+                    continue
+                test = result
+                shown = test.result
+                if test.known is not None:
+                    shown = "XPASS" if test.result == "PASS" else "XFAIL"
+                detail = f" ({test.reason})" if test.reason else ""
+                print(f"{shown:<11} {test.label():<48} {test.seconds:7.1f} s{detail}", flush=True)
+
+    # SUMMARY
+    for error in errors:
+        print(f"ERROR       {error}")
+    passed = [test for test in tests if test.result == "PASS"]
+    failed = [test for test in tests if test.result != "PASS"]
+    unexpected = [test for test in failed if test.known is None]
+    known_failed = [test for test in failed if test.known is not None]
+    known_passed = [test for test in passed if test.known is not None]
+    print("known failures: " + (", ".join(sorted({t.name for t in known_failed})) or "none"))
+    if known_passed:
+        print("listed as known failures but passed: "
+              + ", ".join(sorted({t.name for t in known_passed})))
+    if not tests:
+        print("no test ran")
+    with open(os.path.join(args.out, "results.json"), "w") as handle:
+        json.dump([{"name": t.name, "seed": t.seed, "simulator": t.simulator,
+                    "result": t.result, "reason": t.reason, "known": t.known is not None,
+                    "folder": t.folder} for t in tests] + [{"error": e} for e in errors],
+                  handle, indent=1)
+    summary = f"{len(passed)} passed, {len(failed) + len(errors)} failed"
+    with open(os.path.join(args.out, "summary.txt"), "w") as handle:
+        handle.write(summary + "\n")
+    print(summary)
+    return 1 if (unexpected or errors or not tests) else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
