@@ -532,7 +532,9 @@ module shk_node
   a_scan_in_only_when_shifting : assert property (@(posedge clk) disable iff (!i_rst_n)
     !shift_r |-> scan_in_r == '0);
 
+  // Bus data is not reset, so only valid words are compared.
   a_deselected_latency : assert property (@(posedge clk) disable iff (!i_rst_n)
-    !cfg.enable |=> out_r == $past(i_bus));
+    !cfg.enable |=> (out_r.valid == $past(i_bus.valid))
+                    && (!out_r.valid || out_r.data == $past(i_bus.data)));
 
 endmodule
