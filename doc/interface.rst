@@ -425,7 +425,7 @@ Resets
 - ``o_apb_pready`` is low, the AXI manager issues nothing and holds its ready
   outputs low, and test-bus words are ignored.
 - Every core output is low, every macro enable is low and ``o_mem_ready`` is
-  low for all memories.
+  low for all memories, from the first rising edge that samples the reset.
 - ``o_otp_req`` is low.
 
 When ``i_rst_n`` rises, every SIB is closed, every configuration field holds
@@ -1205,7 +1205,8 @@ ports. An enabled spare row ``s`` takes every access to row ``o_mem_row[s]``,
 and an enabled spare I/O ``s`` takes bit ``o_mem_io[s]`` of every word. Spare
 row 0 wins if both name the same row. Spare rows share the bit lines and sense
 amplifiers of the main array, so a fault in an I/O's column circuits also
-affects spare rows.
+affects spare rows. Likewise spare I/O 0 wins if both spare I/Os name the
+same I/O.
 
 System port and ready
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1258,7 +1259,9 @@ column ``p = b * mux + k``, is:
 and it is inverted for ``r1`` and ``w1``. A write writes the expected data.
 
 A run without failures takes at most ``10 N + 64`` cycles per group for March
-C-, counted from the first to the last macro access of the group. Each
+C-, counted from the cycle of the first to the cycle of the last macro access
+of the group, both included. ``busy`` falls only after every record of the
+run is in the FIFO. Each
 operation reaches each memory exactly once and in algorithm order, whatever
 pauses the fault FIFO causes.
 
@@ -1266,7 +1269,7 @@ Fault records
 ~~~~~~~~~~~~~
 
 A read whose data differs from the expected data in any bit yields a fault
-record, and sets the collar's ``fail`` and the controller's per-collar
+record (its row is the row of the address, also when a spare row serves it), and sets the collar's ``fail`` and the controller's per-collar
 ``fail``.
 
 .. list-table:: Fault record (27 bits)
