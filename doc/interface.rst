@@ -439,7 +439,8 @@ then owns nothing, the setup network changes master and every SIB closes. It
 touches neither the configuration, nor the nodes, the BIST, the repair chain
 nor the fuse load. ``i_trst_n`` is synchronized in ``clk`` by two flops, so the
 TAP leaves reset two to three cycles after ``i_trst_n`` rises. TCK edges are
-ignored while the synchronized TAP reset is low.
+ignored while the synchronized TAP reset is low, and until ``i_rst_n`` has
+been sampled high.
 
 Entering Test-Logic-Reset by TMS has the same effect as ``i_trst_n``.
 
