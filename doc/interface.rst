@@ -1146,12 +1146,20 @@ waits:
   cycle ``R + window + 1``.
 - A slice of the shift range whose shift cycle would be ``A`` or earlier is
   counted but not applied: no shift and no compare.
-- The acknowledge is still high at the next ``CAPTURE``. The request then
-  rises one cycle after the acknowledge is first seen low, and that cycle is
-  ``R`` for the rules above.
+- The acknowledge is still high in cycle ``c`` of the next ``CAPTURE``.
+  ``o_core_scan_en`` still falls in cycle ``c + 2``, and the request rises one
+  cycle after the acknowledge is first seen low from cycle ``c + 1`` on, but
+  not before ``c + 2``. The cycle it rises is ``R`` for the rules above.
 
 ``END`` causes no capture. The first pattern after ``START`` shifts without a
 handshake.
+
+A handshake that is still open (request high, no acknowledge yet) when the
+next ``CAPTURE`` arrives absorbs that capture: the request stays high and the
+window is not restarted. One that is open at ``END`` or ``START`` runs to
+completion, and after ``START`` the node shifts only once the acknowledge has
+come, so slices before it set overrun. Without an acknowledge the request
+stays high until the configuration is written.
 
 **Response limit.** A node meets its stream when its clock controller's
 response ``d = A - R`` leaves the first shift of the next pattern at ``A + 1``
@@ -1165,9 +1173,12 @@ Framing errors
 ~~~~~~~~~~~~~~
 
 A framing error sets the sticky ``framing`` bit. The node then ignores the
-stream (the bus still passes with the node's latency), holds
-``o_core_scan_en``, ``o_core_shift_en`` and ``o_core_capture_req`` low, and
-stays so until its configuration is written again.
+stream (the bus still passes with the node's latency), and from cycle
+``f + 2`` after the arrival ``f`` of the bad word holds ``o_core_scan_en``,
+``o_core_shift_en`` and ``o_core_capture_req`` low, as after ``END``. It
+stays so until its configuration is written again. A node with a framing error
+is not busy, so its configuration may be written. Slices taken before the bad
+word are applied as usual.
 
 Draining
 ~~~~~~~~
