@@ -194,7 +194,10 @@ def do_build(build, args, check_command, model_archive):
         command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
                    "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
                    "--timescale", "1ns/1ps", "-j", str(args.jobs), "--top-module", TB_TOP,
-                   "-Mdir", build.folder, "-o", "V" + TB_TOP]
+                   "-Mdir", build.folder, "-o", "V" + TB_TOP,
+                   # The testbench's C++ is large, and optimizing it costs more build time
+                   # than the short tests win back.
+                   "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
         command += sources(args.rtl) + model_archive + list(build.options)
     else:
         command = check_command + sources(args.rtl) + model_files() + list(build.options)

@@ -1,0 +1,471 @@
+#include <stdint.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define MARCH_MEMS 24
+#define MARCH_CONTROLLERS 3
+#define MARCH_SLOTS 8
+#define MARCH_GROUPS 8
+#define MARCH_ELEMENTS 16
+#define MARCH_MAX_FAULTS 64
+
+/* Fault kinds, shared with the memory model */
+enum {
+  MARCH_FAULT_STUCK = 0,       /* cell reads value */
+  MARCH_FAULT_NO_RISE = 1,     /* cell fails to go 0 to 1 */
+  MARCH_FAULT_NO_FALL = 2,     /* cell fails to go 1 to 0 */
+  MARCH_FAULT_COUPLE_RISE = 3, /* aggressor rising sets victim (value 0, 1, or 2 to invert) */
+  MARCH_FAULT_COUPLE_FALL = 4, /* aggressor falling sets victim */
+  MARCH_FAULT_IO = 5           /* sense amplifier of physical I/O column reads value */
+};
+
+typedef struct {
+  int kind;
+  int row;
+  int column;
+  int value;
+  int aggressor_row;
+  int aggressor_column;
+} march_fault_t;
+
+typedef struct {
+  int32_t addr;
+  int32_t write;
+  int64_t wdata;
+  int32_t step;
+} march_access_t;
+
+typedef struct {
+  int row_bits;
+  int col_bits;
+  int width;
+  int enable;
+  int group;
+  int row_en;
+  int row[2];
+  int io_en;
+  int io[2];
+  uint8_t *cells;
+  int fault_count;
+  march_fault_t faults[MARCH_MAX_FAULTS];
+  int32_t *records;
+  int record_count;
+  int record_capacity;
+  march_access_t *accesses;
+  int access_count;
+  int access_capacity;
+} march_memory_t;
+
+typedef struct {
+  int element[MARCH_ELEMENTS];
+  int last;
+  int background;
+  int fast_row;
+  int xor_mask;
+  int depth[MARCH_GROUPS];
+} march_controller_t;
+
+static march_memory_t memories[MARCH_MEMS];
+static march_controller_t controllers[MARCH_CONTROLLERS];
+
+static const int march_c_minus[6] = {0x0012, 0x00C4, 0x0064, 0x00C5, 0x0065, 0x0002};
+
+/* GEOMETRY */
+static int mux_of(const march_memory_t *memory) { return 1 << memory->col_bits; }
+
+static int rows_of(const march_memory_t *memory) { return 1 << memory->row_bits; }
+
+static size_t cell_index(const march_memory_t *memory, int row, int io, int column) {
+  return ((size_t)row * (size_t)(memory->width + 2) + (size_t)io) * (size_t)mux_of(memory) +
+         (size_t)column;
+}
+
+static int physical_row(const march_memory_t *memory, int row) {
+  if ((memory->row_en & 1) && memory->row[0] == row) return rows_of(memory);
+  if ((memory->row_en & 2) && memory->row[1] == row) return rows_of(memory) + 1;
+  return row;
+}
+
+static int physical_io(const march_memory_t *memory, int bit) {
+  if ((memory->io_en & 1) && memory->io[0] == bit) return memory->width;
+  if ((memory->io_en & 2) && memory->io[1] == bit) return memory->width + 1;
+  return bit;
+}
+
+/* CELL ACCESS */
+static int cell_read(const march_memory_t *memory, int row, int io, int column) {
+  int value = memory->cells[cell_index(memory, row, io, column)];
+  int physical_column = io * mux_of(memory) + column;
+  for (int f = 0; f < memory->fault_count; f++) {
+    const march_fault_t *fault = &memory->faults[f];
+    if (fault->kind == MARCH_FAULT_STUCK && fault->row == row && fault->column == physical_column)
+      value = fault->value;
+  }
+  for (int f = 0; f < memory->fault_count; f++) {
+    const march_fault_t *fault = &memory->faults[f];
+    if (fault->kind == MARCH_FAULT_IO && fault->column == io) value = fault->value;
+  }
+  return value;
+}
+
+static int stored_bit(const march_memory_t *memory, int row, int physical_column) {
+  int mux = mux_of(memory);
+  return memory->cells[cell_index(memory, row, physical_column / mux, physical_column % mux)];
+}
+
+static void cell_write(march_memory_t *memory, int row, int io, int column, int value) {
+  uint8_t *cell = &memory->cells[cell_index(memory, row, io, column)];
+  int physical_column = io * mux_of(memory) + column;
+  for (int f = 0; f < memory->fault_count; f++) {
+    const march_fault_t *fault = &memory->faults[f];
+    if (fault->row != row || fault->column != physical_column) continue;
+    if (fault->kind == MARCH_FAULT_NO_RISE && *cell == 0 && value == 1) value = 0;
+    if (fault->kind == MARCH_FAULT_NO_FALL && *cell == 1 && value == 0) value = 1;
+    if (fault->kind == MARCH_FAULT_STUCK) value = fault->value;
+  }
+  *cell = (uint8_t)value;
+}
+
+/* WORD ACCESS */
+static uint64_t word_read(const march_memory_t *memory, int addr) {
+  int row = physical_row(memory, addr >> memory->col_bits);
+  int column = addr & (mux_of(memory) - 1);
+  uint64_t data = 0;
+  for (int bit = 0; bit < memory->width; bit++)
+    if (cell_read(memory, row, physical_io(memory, bit), column)) data |= (uint64_t)1 << bit;
+  return data;
+}
+
+static void word_write(march_memory_t *memory, int addr, uint64_t data) {
+  int row = physical_row(memory, addr >> memory->col_bits);
+  int column = addr & (mux_of(memory) - 1);
+  int before[MARCH_MAX_FAULTS];
+
+  for (int f = 0; f < memory->fault_count; f++) {
+    const march_fault_t *fault = &memory->faults[f];
+    before[f] = stored_bit(memory, fault->aggressor_row, fault->aggressor_column);
+  }
+
+  for (int bit = 0; bit < memory->width; bit++)
+    cell_write(memory, row, physical_io(memory, bit), column, (int)((data >> bit) & 1));
+
+  /* Couplings act after the whole word is stored */
+  for (int f = 0; f < memory->fault_count; f++) {
+    const march_fault_t *fault = &memory->faults[f];
+    int after;
+    int triggered;
+    uint8_t *victim;
+    if (fault->kind != MARCH_FAULT_COUPLE_RISE && fault->kind != MARCH_FAULT_COUPLE_FALL) continue;
+    after = stored_bit(memory, fault->aggressor_row, fault->aggressor_column);
+    triggered = fault->kind == MARCH_FAULT_COUPLE_RISE ? (before[f] == 0 && after == 1)
+                                                       : (before[f] == 1 && after == 0);
+    if (!triggered) continue;
+    victim = &memory->cells[cell_index(memory, fault->row, fault->column / mux_of(memory),
+                                       fault->column % mux_of(memory))];
+    *victim = fault->value == 2 ? (uint8_t)(*victim ^ 1) : (uint8_t)fault->value;
+  }
+}
+
+/* LOGS */
+static void add_record(march_memory_t *memory, int32_t record) {
+  if (memory->record_count == memory->record_capacity) {
+    memory->record_capacity = memory->record_capacity ? 2 * memory->record_capacity : 256;
+    memory->records = realloc(memory->records, sizeof(int32_t) * (size_t)memory->record_capacity);
+  }
+  memory->records[memory->record_count++] = record;
+}
+
+static void add_access(march_memory_t *memory, int addr, int write, uint64_t wdata, int step) {
+  march_access_t *access;
+  if (memory->access_count == memory->access_capacity) {
+    memory->access_capacity = memory->access_capacity ? 2 * memory->access_capacity : 1024;
+    memory->accesses =
+        realloc(memory->accesses, sizeof(march_access_t) * (size_t)memory->access_capacity);
+  }
+  access = &memory->accesses[memory->access_count++];
+  access->addr = addr;
+  access->write = write;
+  access->wdata = (int64_t)wdata;
+  access->step = step;
+}
+
+static int valid_memory(int mem) { return mem >= 0 && mem < MARCH_MEMS; }
+
+static int valid_controller(int controller) {
+  return controller >= 0 && controller < MARCH_CONTROLLERS;
+}
+
+/* SETUP */
+void march_reset(void) {
+  for (int m = 0; m < MARCH_MEMS; m++) {
+    free(memories[m].cells);
+    free(memories[m].records);
+    free(memories[m].accesses);
+  }
+  memset(memories, 0, sizeof(memories));
+  memset(controllers, 0, sizeof(controllers));
+  for (int c = 0; c < MARCH_CONTROLLERS; c++) {
+    for (int e = 0; e < 6; e++) controllers[c].element[e] = march_c_minus[e];
+    controllers[c].last = 5;
+  }
+}
+
+int march_set_memory(int mem, int row_bits, int col_bits, int width) {
+  march_memory_t *memory;
+  if (!valid_memory(mem) || row_bits < 1 || row_bits > 11 || col_bits < 0 || col_bits > 3 ||
+      width < 1 || width > 64)
+    return -1;
+  memory = &memories[mem];
+  free(memory->cells);
+  memory->row_bits = row_bits;
+  memory->col_bits = col_bits;
+  memory->width = width;
+  memory->cells = calloc((size_t)(rows_of(memory) + 2) * (size_t)(width + 2) *
+                             (size_t)mux_of(memory),
+                         1);
+  return memory->cells ? 0 : -1;
+}
+
+void march_set_collar(int mem, int enable, int group) {
+  if (!valid_memory(mem)) return;
+  memories[mem].enable = enable & 1;
+  memories[mem].group = group & 7;
+}
+
+void march_set_element(int controller, int element, int value) {
+  if (!valid_controller(controller) || element < 0 || element >= MARCH_ELEMENTS) return;
+  controllers[controller].element[element] = value & 0xFFFF;
+}
+
+void march_set_control(int controller, int last, int background, int fast_row, int xor_mask) {
+  if (!valid_controller(controller)) return;
+  controllers[controller].last = last & 15;
+  controllers[controller].background = background & 3;
+  controllers[controller].fast_row = fast_row & 1;
+  controllers[controller].xor_mask = xor_mask & 0x3FFF;
+}
+
+void march_set_repair(int mem, int row_en, int row0, int row1, int io_en, int io0, int io1) {
+  if (!valid_memory(mem)) return;
+  memories[mem].row_en = row_en & 3;
+  memories[mem].row[0] = row0;
+  memories[mem].row[1] = row1;
+  memories[mem].io_en = io_en & 3;
+  memories[mem].io[0] = io0;
+  memories[mem].io[1] = io1;
+}
+
+int march_add_fault(int mem, int kind, int row, int column, int value, int aggressor_row,
+                    int aggressor_column) {
+  march_memory_t *memory;
+  march_fault_t *fault;
+  int physical_rows;
+  int physical_columns;
+  if (!valid_memory(mem) || !memories[mem].cells) return -1;
+  memory = &memories[mem];
+  physical_rows = rows_of(memory) + 2;
+  physical_columns = (memory->width + 2) * mux_of(memory);
+  if (memory->fault_count == MARCH_MAX_FAULTS || kind < 0 || kind > MARCH_FAULT_IO) return -1;
+  if (kind == MARCH_FAULT_IO) {
+    if (column < 0 || column >= memory->width + 2) return -1;
+    row = 0;
+    aggressor_row = 0;
+    aggressor_column = 0;
+  } else if (row < 0 || row >= physical_rows || column < 0 || column >= physical_columns) {
+    return -1;
+  }
+  if (kind == MARCH_FAULT_COUPLE_RISE || kind == MARCH_FAULT_COUPLE_FALL) {
+    if (aggressor_row < 0 || aggressor_row >= physical_rows || aggressor_column < 0 ||
+        aggressor_column >= physical_columns || value < 0 || value > 2)
+      return -1;
+  } else {
+    aggressor_row = 0;
+    aggressor_column = 0;
+  }
+  fault = &memory->faults[memory->fault_count++];
+  fault->kind = kind;
+  fault->row = row;
+  fault->column = column;
+  fault->value = value;
+  fault->aggressor_row = aggressor_row;
+  fault->aggressor_column = aggressor_column;
+  return 0;
+}
+
+void march_clear_faults(int mem) {
+  if (valid_memory(mem)) memories[mem].fault_count = 0;
+}
+
+/* System accesses outside a run, so that the contents stay in step with the macro */
+void march_write(int mem, int addr, int64_t data) {
+  if (valid_memory(mem) && memories[mem].cells)
+    word_write(&memories[mem], addr & ((1 << (memories[mem].row_bits + memories[mem].col_bits)) - 1),
+               (uint64_t)data);
+}
+
+int64_t march_read(int mem, int addr) {
+  if (!valid_memory(mem) || !memories[mem].cells) return 0;
+  return (int64_t)word_read(&memories[mem],
+                            addr & ((1 << (memories[mem].row_bits + memories[mem].col_bits)) - 1));
+}
+
+/* MARCH RUN */
+static int expected_bit(int background, int row, int physical_column) {
+  switch (background) {
+    case 1:
+      return (row + physical_column) & 1;
+    case 2:
+      return row & 1;
+    case 3:
+      return physical_column & 1;
+    default:
+      return 0;
+  }
+}
+
+static uint64_t expected_word(const march_memory_t *memory, int background, int row, int column,
+                              int inverted) {
+  uint64_t data = 0;
+  for (int bit = 0; bit < memory->width; bit++)
+    if (expected_bit(background, row, bit * mux_of(memory) + column) ^ inverted)
+      data |= (uint64_t)1 << bit;
+  return data;
+}
+
+static int32_t fault_record(int slot, int row, uint64_t difference) {
+  int first = -1;
+  int last = 0;
+  int count = 0;
+  for (int bit = 0; bit < 64; bit++) {
+    if (!((difference >> bit) & 1)) continue;
+    if (first < 0) first = bit;
+    last = bit;
+    count++;
+  }
+  return (int32_t)((count > 2 ? 1 : 0) | (last << 1) | (first << 7) | (row << 13) | (slot << 24));
+}
+
+/* Returns the number of groups run, or -1 for a reserved operation count */
+int march_run(int controller) {
+  march_controller_t *control;
+  int groups_run = 0;
+  if (!valid_controller(controller)) return -1;
+  control = &controllers[controller];
+
+  for (int e = 0; e <= control->last; e++) {
+    int count = (control->element[e] >> 1) & 7;
+    if (count == 0 || count == 7) return -1;
+  }
+
+  for (int s = 0; s < MARCH_SLOTS; s++) {
+    march_memory_t *memory = &memories[controller * MARCH_SLOTS + s];
+    memory->record_count = 0;
+    memory->access_count = 0;
+  }
+
+  for (int g = 0; g < MARCH_GROUPS; g++) {
+    march_memory_t *members[MARCH_SLOTS];
+    int slots[MARCH_SLOTS];
+    int member_count = 0;
+    int row_bits = 0;
+    int col_bits = 0;
+    int depth;
+    int step = 0;
+
+    control->depth[g] = 0;
+    for (int s = 0; s < MARCH_SLOTS; s++) {
+      march_memory_t *memory = &memories[controller * MARCH_SLOTS + s];
+      if (!memory->enable || memory->group != g || !memory->cells) continue;
+      members[member_count] = memory;
+      slots[member_count] = s;
+      member_count++;
+      if (memory->row_bits > row_bits) row_bits = memory->row_bits;
+      col_bits = memory->col_bits;
+    }
+    if (member_count == 0) continue;
+    depth = 1 << (row_bits + col_bits);
+    control->depth[g] = depth;
+    groups_run++;
+
+    for (int e = 0; e <= control->last; e++) {
+      int value = control->element[e];
+      int down = value & 1;
+      int count = (value >> 1) & 7;
+      for (int position = 0; position < depth; position++) {
+        int index = down ? depth - 1 - position : position;
+        int addr;
+        int row;
+        int column;
+        if (control->fast_row)
+          addr = ((index & ((1 << row_bits) - 1)) << col_bits) | (index >> row_bits);
+        else
+          addr = index;
+        addr ^= control->xor_mask & (depth - 1);
+        row = addr >> col_bits;
+        column = addr & ((1 << col_bits) - 1);
+
+        for (int k = 0; k < count; k++) {
+          int op = (value >> (2 * k + 4)) & 3;
+          int write = op & 1;
+          int inverted = (op >> 1) & 1;
+          for (int i = 0; i < member_count; i++) {
+            march_memory_t *memory = members[i];
+            uint64_t expected;
+            if (row >= rows_of(memory)) continue;
+            expected = expected_word(memory, control->background, row, column, inverted);
+            if (write) {
+              add_access(memory, addr, 1, expected, step);
+              word_write(memory, addr, expected);
+            } else {
+              uint64_t difference = word_read(memory, addr) ^ expected;
+              add_access(memory, addr, 0, 0, step);
+              if (difference) add_record(memory, fault_record(slots[i], row, difference));
+            }
+          }
+          step++;
+        }
+      }
+    }
+  }
+  return groups_run;
+}
+
+/* RESULTS */
+int march_depth(int controller, int group) {
+  if (!valid_controller(controller) || group < 0 || group >= MARCH_GROUPS) return 0;
+  return controllers[controller].depth[group];
+}
+
+int march_record_count(int mem) { return valid_memory(mem) ? memories[mem].record_count : 0; }
+
+int march_record(int mem, int index) {
+  if (!valid_memory(mem) || index < 0 || index >= memories[mem].record_count) return -1;
+  return memories[mem].records[index];
+}
+
+int march_access_count(int mem) { return valid_memory(mem) ? memories[mem].access_count : 0; }
+
+static const march_access_t *access_at(int mem, int index) {
+  if (!valid_memory(mem) || index < 0 || index >= memories[mem].access_count) return NULL;
+  return &memories[mem].accesses[index];
+}
+
+int march_access_addr(int mem, int index) {
+  const march_access_t *access = access_at(mem, index);
+  return access ? access->addr : -1;
+}
+
+int march_access_write(int mem, int index) {
+  const march_access_t *access = access_at(mem, index);
+  return access ? access->write : -1;
+}
+
+int64_t march_access_wdata(int mem, int index) {
+  const march_access_t *access = access_at(mem, index);
+  return access ? access->wdata : 0;
+}
+
+int march_access_step(int mem, int index) {
+  const march_access_t *access = access_at(mem, index);
+  return access ? access->step : -1;
+}

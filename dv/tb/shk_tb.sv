@@ -1,0 +1,203 @@
+// Top-level testbench of the scan and memory-repair block.
+`timescale 1ns / 1ps
+
+module shk_tb
+  import shk_pkg::*;
+#(
+    parameter bit IST_EN = 1'b1,
+    parameter bit BIRA_EN = 1'b1,
+    parameter bit COMPARE_EN = 1'b1,
+    parameter int unsigned PIPE_STAGES = 0,
+    parameter int unsigned FIFO_DEPTH = 8
+);
+
+  localparam realtime CLK_PERIOD = 15.625ns;
+
+`ifdef DEFAULT_TABLE
+  localparam shk_pkg::mem_table_t TABLE = shk_pkg::MEM_TABLE_DEFAULT;
+`else
+  localparam shk_pkg::mem_table_t TABLE = shk_pkg::MEM_TABLE_SMALL;
+`endif
+
+  // CLOCK AND RESETS
+  logic clk = 1'b0;
+  logic i_rst_n = 1'b0;
+  logic i_trst_n = 1'b1;
+
+  // TAP
+  logic i_tck = 1'b0;
+  logic i_tms = 1'b1;
+  logic i_tdi = 1'b0;
+  logic o_tdo;
+  logic o_tdo_en;
+
+  // TEST BUS
+  logic [BUS_WIDTH-1:0] i_tbus_data;
+  logic i_tbus_valid;
+  logic [BUS_WIDTH-1:0] o_tbus_data;
+  logic o_tbus_valid;
+
+  // CORES
+  logic [NUM_NODES-1:0][CHANNELS-1:0] o_core_scan_in;
+  logic [NUM_NODES-1:0] o_core_scan_en;
+  logic [NUM_NODES-1:0] o_core_shift_en;
+  logic [NUM_NODES-1:0] o_core_capture_req;
+  logic [NUM_NODES-1:0][CHANNELS-1:0] i_core_scan_out;
+  logic [NUM_NODES-1:0] i_core_capture_ack;
+
+  // MEMORIES
+  logic [NUM_MEMS-1:0] i_sys_ce;
+  logic [NUM_MEMS-1:0] i_sys_we;
+  logic [NUM_MEMS-1:0][MEM_ADDR_W-1:0] i_sys_addr;
+  logic [NUM_MEMS-1:0][MEM_DATA_W-1:0] i_sys_wdata;
+  logic [NUM_MEMS-1:0] o_mem_ready;
+  logic [NUM_MEMS-1:0] o_mem_ce;
+  logic [NUM_MEMS-1:0] o_mem_we;
+  logic [NUM_MEMS-1:0][MEM_ADDR_W-1:0] o_mem_addr;
+  logic [NUM_MEMS-1:0][MEM_DATA_W-1:0] o_mem_wdata;
+  logic [NUM_MEMS-1:0][MEM_DATA_W-1:0] i_mem_rdata;
+  logic [NUM_MEMS-1:0][1:0] o_mem_row_en;
+  logic [NUM_MEMS-1:0][1:0][ROW_W-1:0] o_mem_row;
+  logic [NUM_MEMS-1:0][1:0] o_mem_io_en;
+  logic [NUM_MEMS-1:0][1:0][IO_W-1:0] o_mem_io;
+
+  // OTP
+  logic o_otp_req;
+  logic o_otp_we;
+  logic [OTP_ADDR_W-1:0] o_otp_addr;
+  logic [OTP_DATA_W-1:0] o_otp_wdata;
+  logic i_otp_ready = 1'b1;
+  logic i_otp_rvalid = 1'b0;
+  logic [OTP_DATA_W-1:0] i_otp_rdata = '0;
+
+  // AXI4 MANAGER
+  logic o_axi_arvalid;
+  logic i_axi_arready = 1'b0;
+  logic [AXI_ID_W-1:0] o_axi_arid;
+  logic [AXI_ADDR_W-1:0] o_axi_araddr;
+  logic [7:0] o_axi_arlen;
+  logic [2:0] o_axi_arsize;
+  logic [1:0] o_axi_arburst;
+  logic [3:0] o_axi_arcache;
+  logic [2:0] o_axi_arprot;
+  logic i_axi_rvalid = 1'b0;
+  logic o_axi_rready;
+  logic [AXI_ID_W-1:0] i_axi_rid = '0;
+  logic [AXI_DATA_W-1:0] i_axi_rdata = '0;
+  logic [1:0] i_axi_rresp = '0;
+  logic i_axi_rlast = 1'b0;
+  logic o_axi_awvalid;
+  logic i_axi_awready = 1'b0;
+  logic [AXI_ID_W-1:0] o_axi_awid;
+  logic [AXI_ADDR_W-1:0] o_axi_awaddr;
+  logic [7:0] o_axi_awlen;
+  logic [2:0] o_axi_awsize;
+  logic [1:0] o_axi_awburst;
+  logic [3:0] o_axi_awcache;
+  logic [2:0] o_axi_awprot;
+  logic o_axi_wvalid;
+  logic i_axi_wready = 1'b0;
+  logic [AXI_DATA_W-1:0] o_axi_wdata;
+  logic [AXI_DATA_W/8-1:0] o_axi_wstrb;
+  logic o_axi_wlast;
+  logic i_axi_bvalid = 1'b0;
+  logic o_axi_bready;
+  logic [AXI_ID_W-1:0] i_axi_bid = '0;
+  logic [1:0] i_axi_bresp = '0;
+
+  // APB4 SUBORDINATE
+  logic i_apb_psel = 1'b0;
+  logic i_apb_penable = 1'b0;
+  logic i_apb_pwrite = 1'b0;
+  logic [APB_ADDR_W-1:0] i_apb_paddr = '0;
+  logic [APB_DATA_W-1:0] i_apb_pwdata = '0;
+  logic [APB_DATA_W/8-1:0] i_apb_pstrb = '0;
+  logic [2:0] i_apb_pprot = '0;
+  logic [APB_DATA_W-1:0] o_apb_prdata;
+  logic o_apb_pready;
+  logic o_apb_pslverr;
+  logic o_irq;
+
+  always #(CLK_PERIOD / 2) clk = ~clk;
+
+  shk_top #(
+      .IST_EN(IST_EN),
+      .BIRA_EN(BIRA_EN),
+      .COMPARE_EN(COMPARE_EN),
+      .PIPE_STAGES(PIPE_STAGES),
+      .FIFO_DEPTH(FIFO_DEPTH),
+      .MEM_TABLE(TABLE)
+  ) u_dut (
+      .*
+  );
+
+  // OTP MODEL
+  // A blank fuse answers every read, so the power-on load ends on its own.
+  // Tests that need fuse content write otp_words before the reset.
+  logic [OTP_DATA_W-1:0] otp_words[2**OTP_ADDR_W];
+  int otp_read_latency = 1;
+  int otp_countdown = 0;
+  logic [OTP_DATA_W-1:0] otp_pending;
+
+  initial begin
+    foreach (otp_words[i]) otp_words[i] = '0;
+  end
+
+  always @(posedge clk) begin
+    i_otp_rvalid <= 1'b0;
+    if (!i_rst_n) otp_countdown = 0;
+    if (otp_countdown > 0) begin
+      otp_countdown--;
+      if (otp_countdown == 0) begin
+        i_otp_rvalid <= 1'b1;
+        i_otp_rdata  <= otp_pending;
+      end
+    end
+    if (i_rst_n && o_otp_req === 1'b1 && i_otp_ready) begin
+      if (o_otp_we) begin
+        otp_words[o_otp_addr] = otp_words[o_otp_addr] | o_otp_wdata;
+      end else begin
+        otp_pending   = otp_words[o_otp_addr];
+        otp_countdown = otp_read_latency - 1;
+        if (otp_countdown <= 0) begin
+          otp_countdown = 0;
+          i_otp_rvalid <= 1'b1;
+          i_otp_rdata  <= otp_pending;
+        end
+      end
+    end
+  end
+
+  // LIBRARIES AND ENVIRONMENTS
+  `include "tb_util.svh"
+  `include "tap_driver.svh"
+  `include "setup_net.svh"
+  `include "net_env.svh"
+  `include "mem_env.svh"
+
+  // TESTS
+  `include "setup_tests.svh"
+  `include "net_tests.svh"
+  `include "mem_tests.svh"
+
+  initial begin : main
+    string name;
+    bit found;
+
+    if (!$value$plusargs("TEST=%s", name)) begin
+      $fatal(1, "no test given, use +TEST=<name>");
+    end
+    $display("test %s", name);
+
+    sys_reset(10);
+
+    found = 1'b0;
+    run_setup_test(name, found);
+    if (!found) run_net_test(name, found);
+    if (!found) run_mem_test(name, found);
+    if (!found) tb_error($sformatf("unknown test '%s'", name));
+
+    tb_finish();
+  end
+
+endmodule

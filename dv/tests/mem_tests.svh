@@ -1,0 +1,1066 @@
+// Memory-path tests, checked against the March simulator.
+
+// SLOTS
+function automatic int ctrl_config_slot(int c);
+  return 17 + 20 * c;
+endfunction
+
+function automatic int ctrl_status_slot(int c);
+  return 18 + 20 * c;
+endfunction
+
+function automatic int fifo_config_slot(int c);
+  return 19 + 20 * c;
+endfunction
+
+function automatic int fifo_status_slot(int c);
+  return 20 + 20 * c;
+endfunction
+
+function automatic int collar_config_slot(int m);
+  return 21 + 20 * (m / SLOTS_PER_CONTROLLER) + 2 * (m % SLOTS_PER_CONTROLLER);
+endfunction
+
+function automatic int collar_status_slot(int m);
+  return collar_config_slot(m) + 1;
+endfunction
+
+// SETUP ACCESS
+// Every scan of these tests runs in this one process. The simulators inline
+// tasks at each call, and the scan code is large.
+localparam int NET_CALL_OPEN = 0;
+localparam int NET_CALL_RW = 1;
+localparam int NET_CALL_RW_ALL = 2;
+
+bit net_call_pending = 1'b0;
+int net_call_op;
+int net_call_slot;
+int net_call_slots[$];
+logic [1023:0] net_call_wvalue;
+logic [1023:0] net_call_rvalue;
+seg_array_t net_call_wvalues;
+seg_array_t net_call_rvalues;
+
+initial begin : mem_net_server
+  forever begin
+    wait (net_call_pending);
+    case (net_call_op)
+      NET_CALL_OPEN: net_open(net_call_slots);
+      NET_CALL_RW: seg_rw(net_call_slot, net_call_wvalue, net_call_rvalue);
+      default: net_rw_all(net_call_wvalues, net_call_rvalues);
+    endcase
+    net_call_pending = 1'b0;
+  end
+end
+
+task automatic mem_net_call(input int op);
+  net_call_op = op;
+  net_call_pending = 1'b1;
+  wait (!net_call_pending);
+endtask
+
+task automatic mem_open(input int slots[$]);
+  net_call_slots = slots;
+  mem_net_call(NET_CALL_OPEN);
+endtask
+
+task automatic mem_seg_rw(input int slot, input logic [1023:0] wvalue,
+                          output logic [1023:0] rvalue);
+  net_call_slot   = slot;
+  net_call_wvalue = wvalue;
+  mem_net_call(NET_CALL_RW);
+  rvalue = net_call_rvalue;
+endtask
+
+task automatic mem_seg_read(input int slot, output logic [1023:0] value);
+  mem_seg_rw(slot, seg_is_config(slot) ? net_config[slot] : '0, value);
+endtask
+
+task automatic mem_seg_write(input int slot, input logic [1023:0] value);
+  logic [1023:0] rvalue;
+  mem_seg_rw(slot, value, rvalue);
+endtask
+
+task automatic mem_rw_all(input seg_array_t wvalues, output seg_array_t rvalues);
+  net_call_wvalues = wvalues;
+  mem_net_call(NET_CALL_RW_ALL);
+  rvalues = net_call_rvalues;
+endtask
+
+// STATUS FIELDS
+localparam int CTRL_START = 0;
+localparam int CTRL_BUSY = 1;
+localparam int CTRL_DONE = 2;
+localparam int CTRL_REFUSED = 14;
+localparam int FIFO_POP = 0;
+localparam int FIFO_HEAD_VALID = 1;
+localparam int COLLAR_FAIL = 0;
+localparam int COLLAR_READY = 1;
+
+function automatic logic [7:0] ctrl_fail(logic [1023:0] status);
+  return status[10:3];
+endfunction
+
+function automatic int ctrl_group(logic [1023:0] status);
+  return int'(status[13:11]);
+endfunction
+
+function automatic int fifo_count(logic [1023:0] status);
+  return int'(status[5:2]);
+endfunction
+
+function automatic logic [26:0] fifo_head(logic [1023:0] status);
+  return status[32:6];
+endfunction
+
+function automatic string record_text(logic [26:0] record);
+  return $sformatf(
+      "{slot %0d row %0d first %0d last %0d more %0d}",
+      record[26:24],
+      record[23:13],
+      record[12:7],
+      record[6:1],
+      record[0]
+  );
+endfunction
+
+// OPERATIONS
+localparam int OP_R0 = 0;
+localparam int OP_W0 = 1;
+localparam int OP_R1 = 2;
+localparam int OP_W1 = 3;
+
+function automatic int element_value(bit down, int ops[$]);
+  int value = int'(down) | (ops.size() << 1);
+  foreach (ops[k]) value |= ops[k] << (2 * k + 4);
+  return value;
+endfunction
+
+// TEST PLAN
+int plan_element[CONTROLLERS][16];
+int plan_last[CONTROLLERS];
+int plan_background[CONTROLLERS];
+bit plan_fast_row[CONTROLLERS];
+int plan_xor_mask[CONTROLLERS];
+bit plan_enable[MEMORIES];
+int plan_group[MEMORIES];
+bit plan_latency2[MEMORIES];
+logic [1023:0] plan_chain;
+
+// RUN RESULTS
+int got_records[MEMORIES][$];
+logic [1023:0] run_status[CONTROLLERS];
+longint group_span[CONTROLLERS][8];
+int fifo_depth_seen[CONTROLLERS];
+
+task automatic mem_wait_ready(input int limit = 5000);
+  int waited = 0;
+  while (o_mem_ready !== '1 && waited < limit) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (o_mem_ready !== '1) begin
+    tb_error($sformatf("memories not ready %0d cycles after the reset: %b", limit, o_mem_ready));
+  end
+endtask
+
+// Empties every memory, resets the plan to March C- and the simulator to match
+task automatic do_init();
+  march_reset();
+  for (int m = 0; m < MEMORIES; m++) begin
+    if (march_set_memory(m, spec_row_bits(m), mem_col_bits(m), mem_width(m)) != 0) begin
+      tb_error($sformatf("March simulator refused memory %0d", m));
+    end
+    mem_model_clear(m);
+    mem_model_latency(m, 1);
+    plan_enable[m] = 1'b0;
+    plan_group[m] = 0;
+    plan_latency2[m] = 1'b0;
+    got_records[m].delete();
+  end
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    logic [1023:0] reset_value = march_c_minus();
+    for (int e = 0; e < 16; e++) plan_element[c][e] = int'(reset_value[16*e+:16]);
+    plan_last[c] = 5;
+    plan_background[c] = 0;
+    plan_fast_row[c] = 1'b0;
+    plan_xor_mask[c] = 0;
+  end
+  plan_chain = '0;
+  mem_wait_ready();
+endtask
+
+// CONFIGURATION
+function automatic logic [1023:0] ctrl_config_value(int c);
+  logic [1023:0] value = '0;
+  for (int e = 0; e < 16; e++) value[16*e+:16] = 16'(plan_element[c][e]);
+  value[259:256] = 4'(plan_last[c]);
+  value[261:260] = 2'(plan_background[c]);
+  value[262] = plan_fast_row[c];
+  value[276:263] = 14'(plan_xor_mask[c]);
+  return value;
+endfunction
+
+function automatic logic [1023:0] collar_config_value(int m);
+  logic [1023:0] value = '0;
+  value[0]   = plan_enable[m];
+  value[3:1] = 3'(plan_group[m]);
+  value[4]   = plan_latency2[m];
+  return value;
+endfunction
+
+// Writes the controller, its FIFO (log only) and its eight collars in one scan
+task automatic do_configure(input int c);
+  int slots[$];
+  seg_array_t wvalues;
+  seg_array_t rvalues;
+
+  slots.push_back(ctrl_config_slot(c));
+  slots.push_back(fifo_config_slot(c));
+  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+    slots.push_back(collar_config_slot(SLOTS_PER_CONTROLLER * c + j));
+  end
+  mem_open(slots);
+  wvalues = net_shift_back_values();
+  wvalues[ctrl_config_slot(c)] = ctrl_config_value(c);
+  wvalues[fifo_config_slot(c)] = 1024'(1);
+  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+    int m = SLOTS_PER_CONTROLLER * c + j;
+    wvalues[collar_config_slot(m)] = collar_config_value(m);
+  end
+  mem_rw_all(wvalues, rvalues);
+
+  // the closing scan reads every written segment back
+  slots.delete();
+  mem_open(slots);
+
+  for (int e = 0; e < 16; e++) march_set_element(c, e, plan_element[c][e]);
+  march_set_control(c, plan_last[c], plan_background[c], int'(plan_fast_row[c]), plan_xor_mask[c]);
+  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+    int m = SLOTS_PER_CONTROLLER * c + j;
+    march_set_collar(m, int'(plan_enable[m]), plan_group[m]);
+    mem_model_latency(m, plan_latency2[m] ? 2 : 1);
+  end
+endtask
+
+// REPAIR CHAIN
+function automatic logic [1023:0] chain_with_repair(
+    logic [1023:0] chain, int m, int row_en, int row0, int row1, int io_en, int io0, int io1);
+  int offset = spec_shadow_offset(m);
+  int rows = spec_row_bits(m);
+  int ios = spec_io_bits(m);
+  chain[offset+:2]   = 2'(row_en);
+  chain[offset+2+:2] = 2'(io_en);
+  for (int b = 0; b < rows; b++) begin
+    chain[offset+4+b] = row0[b];
+    chain[offset+4+rows+b] = row1[b];
+  end
+  for (int b = 0; b < ios; b++) begin
+    chain[offset+4+2*rows+b] = io0[b];
+    chain[offset+4+2*rows+ios+b] = io1[b];
+  end
+  return chain;
+endfunction
+
+// Writes the chain, checks the repair ports and gives the simulator the same repairs
+task automatic do_set_chain(input logic [1023:0] chain);
+  int slots[$];
+  chain &= seg_mask(CHAIN_SLOT);
+  slots.push_back(CHAIN_SLOT);
+  mem_open(slots);
+  mem_seg_write(CHAIN_SLOT, chain);
+  slots.delete();
+  mem_open(slots);
+  chain_check_ports(chain);
+  plan_chain = chain;
+  for (int m = 0; m < MEMORIES; m++) begin
+    int offset = spec_shadow_offset(m);
+    int rows = spec_row_bits(m);
+    int ios = spec_io_bits(m);
+    int row0 = 0;
+    int row1 = 0;
+    int io0 = 0;
+    int io1 = 0;
+    for (int b = 0; b < rows; b++) begin
+      row0[b] = chain[offset+4+b];
+      row1[b] = chain[offset+4+rows+b];
+    end
+    for (int b = 0; b < ios; b++) begin
+      io0[b] = chain[offset+4+2*rows+b];
+      io1[b] = chain[offset+4+2*rows+ios+b];
+    end
+    march_set_repair(m, int'(chain[offset+:2]), row0, row1, int'(chain[offset+2+:2]), io0, io1);
+  end
+endtask
+
+// RUN
+// Predicts the run, clears the logs and starts the controller
+task automatic do_start(input int c);
+  int slots[$];
+  logic [1023:0] status;
+  if (march_run(c) < 0) tb_error($sformatf("March simulator refused controller %0d's run", c));
+  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+    int m = SLOTS_PER_CONTROLLER * c + j;
+    mem_model_clear_log(m);
+    got_records[m].delete();
+  end
+  fifo_depth_seen[c] = 0;
+  slots.push_back(ctrl_status_slot(c));
+  slots.push_back(fifo_status_slot(c));
+  mem_open(slots);
+  net_chain_locked = 1'b1;
+  mem_seg_rw(ctrl_status_slot(c), 1024'(1) << CTRL_START, status);
+  if (status[CTRL_BUSY] !== 1'b0) tb_error($sformatf("controller %0d busy before its start", c));
+endtask
+
+function automatic void take_record(int c, logic [1023:0] status);
+  logic [26:0] record = fifo_head(status);
+  int count = fifo_count(status);
+  got_records[SLOTS_PER_CONTROLLER*c+int'(record[26:24])].push_back(int'(record));
+  if (count < 1 || count > FIFO_DEPTH) begin
+    tb_error($sformatf("FIFO %0d holds a record but its count is %0d", c, count));
+  end
+  if (count > fifo_depth_seen[c]) fifo_depth_seen[c] = count;
+endfunction
+
+// Pops records through the FIFO status segment until the run has ended and the
+// FIFO is empty. With peek set, each pop is preceded by a read without pop, and
+// the two must show the same head.
+task automatic do_drain(input int c, input bit peek);
+  logic [1023:0] status;
+  logic [1023:0] looked;
+  forever begin
+    if (peek) mem_seg_rw(fifo_status_slot(c), '0, looked);
+    mem_seg_rw(fifo_status_slot(c), 1024'(1) << FIFO_POP, status);
+    if (peek && looked[FIFO_HEAD_VALID] === 1'b1 && (status[FIFO_HEAD_VALID] !== 1'b1 || fifo_head(
+            status
+        ) !== fifo_head(
+            looked
+        ))) begin
+      tb_error($sformatf(
+               "FIFO %0d head changed without a pop: %s then %s",
+               c,
+               record_text(
+                   fifo_head(looked)
+               ),
+               record_text(
+                   fifo_head(status)
+               )
+               ));
+    end
+    if (status[FIFO_HEAD_VALID] === 1'b1) begin
+      take_record(c, status);
+      continue;
+    end
+    if (fifo_count(status) != 0)
+      tb_error($sformatf("FIFO %0d empty with count %0d", c, fifo_count(status)));
+    mem_seg_read(ctrl_status_slot(c), status);
+    run_status[c] = status;
+    if (status[CTRL_BUSY] === 1'b1) continue;
+    mem_seg_rw(fifo_status_slot(c), 1024'(1) << FIFO_POP, status);
+    if (status[FIFO_HEAD_VALID] === 1'b1) begin
+      take_record(c, status);
+      continue;
+    end
+    break;
+  end
+  net_chain_locked = 1'b0;
+endtask
+
+// CHECKS
+task automatic check_records(input int c);
+  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+    int m = SLOTS_PER_CONTROLLER * c + j;
+    int expected_count = march_record_count(m);
+    int shown = 0;
+    if (expected_count > 0) $display("memory %0d: %0d fault records expected", m, expected_count);
+    if (got_records[m].size() != expected_count) begin
+      tb_error(
+          $sformatf(
+          "memory %0d: %0d fault records, expected %0d", m, got_records[m].size(), expected_count));
+    end
+    for (int i = 0; i < expected_count && i < got_records[m].size() && shown < 5; i++) begin
+      int expected = march_record(m, i);
+      if (got_records[m][i] != expected) begin
+        tb_error($sformatf(
+                 "memory %0d record %0d is %s, expected %s",
+                 m,
+                 i,
+                 record_text(
+                     27'(got_records[m][i])
+                 ),
+                 record_text(
+                     27'(expected)
+                 )
+                 ));
+        shown++;
+      end
+    end
+  end
+endtask
+
+task automatic check_accesses(input int m);
+  int size;
+  int expected_count = march_access_count(m);
+  int errors;
+  mem_model_log_size(m, size);
+  if (size != expected_count) begin
+    tb_error($sformatf("memory %0d: %0d macro accesses, expected %0d", m, size, expected_count));
+  end
+  for (int i = 0; i < size && i < expected_count; i++) begin
+    longint cycle;
+    bit write;
+    logic [13:0] addr;
+    logic [63:0] wdata;
+    mem_model_access(m, i, cycle, write, addr, wdata);
+    if (write != march_access_write(
+            m, i
+        ) || int'(addr) != march_access_addr(
+            m, i
+        ) || (write && wdata !== 64'(march_access_wdata(
+            m, i
+        )))) begin
+      tb_error($sformatf(
+               "memory %0d access %0d (cycle %0d) is %s %h data %h, expected %s %h data %h",
+               m,
+               i,
+               cycle,
+               write ? "write" : "read",
+               addr,
+               wdata,
+               march_access_write(
+                   m, i
+               ) ? "write" : "read",
+               march_access_addr(
+                   m, i
+               ),
+               march_access_wdata(
+                   m, i
+               )
+               ));
+      break;
+    end
+  end
+  mem_model_errors(m, errors);
+  if (errors != 0) tb_error($sformatf("memory %0d model saw %0d port errors", m, errors));
+endtask
+
+// Groups in increasing order, collars of a group in lock step, and the
+// March C- budget of 10 N + 64 cycles per group when budget is set
+task automatic check_groups(input int c, input bit budget);
+  longint previous_last = -1;
+  for (int g = 0; g < 8; g++) begin
+    int depth = march_depth(c, g);
+    longint first = -1;
+    longint last = -1;
+    longint step_cycle[int];
+    group_span[c][g] = 0;
+    if (depth == 0) continue;
+    for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+      int m = SLOTS_PER_CONTROLLER * c + j;
+      int size;
+      if (!plan_enable[m] || plan_group[m] != g) continue;
+      mem_model_log_size(m, size);
+      for (int i = 0; i < size && i < march_access_count(m); i++) begin
+        longint cycle;
+        bit write;
+        logic [13:0] addr;
+        logic [63:0] wdata;
+        int step = march_access_step(m, i);
+        mem_model_access(m, i, cycle, write, addr, wdata);
+        if (first < 0 || cycle < first) first = cycle;
+        if (cycle > last) last = cycle;
+        if (!step_cycle.exists(step)) begin
+          step_cycle[step] = cycle;
+        end else if (step_cycle[step] != cycle) begin
+          tb_error($sformatf(
+                   "group %0d: memory %0d does step %0d in cycle %0d, another in %0d",
+                   g,
+                   m,
+                   step,
+                   cycle,
+                   step_cycle[step]
+                   ));
+          break;
+        end
+      end
+    end
+    if (first < 0) continue;
+    group_span[c][g] = last - first + 1;
+    if (first <= previous_last) begin
+      tb_error($sformatf("controller %0d group %0d starts before the previous group ended", c, g));
+    end
+    previous_last = last;
+    if (budget && group_span[c][g] > 10 * depth + 64) begin
+      tb_error($sformatf(
+               "controller %0d group %0d took %0d cycles, budget %0d",
+               c,
+               g,
+               group_span[c][g],
+               10 * depth + 64
+               ));
+    end
+    $display("controller %0d group %0d: N %0d, %0d cycles", c, g, depth, group_span[c][g]);
+  end
+endtask
+
+task automatic check_status(input int c);
+  logic [1023:0] status = run_status[c];
+  int last_group = 0;
+  logic [7:0] fail = '0;
+  for (int g = 0; g < 8; g++) if (march_depth(c, g) != 0) last_group = g;
+  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+    fail[j] = march_record_count(SLOTS_PER_CONTROLLER * c + j) > 0;
+  end
+  if (status[CTRL_BUSY] !== 1'b0 || status[CTRL_DONE] !== 1'b1 || status[CTRL_REFUSED] !== 1'b0 ||
+      ctrl_fail(
+          status
+      ) !== fail || ctrl_group(
+          status
+      ) != last_group) begin
+    tb_error($sformatf(
+             "controller %0d status busy %b done %b refused %b fail %b group %0d, expected 0 1 0 %b %0d",
+             c,
+             status[CTRL_BUSY],
+             status[CTRL_DONE],
+             status[CTRL_REFUSED],
+             ctrl_fail(
+                 status
+             ),
+             ctrl_group(
+                 status
+             ),
+             fail,
+             last_group
+             ));
+  end
+endtask
+
+task automatic do_check(input int c, input bit budget);
+  check_records(c);
+  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) check_accesses(SLOTS_PER_CONTROLLER * c + j);
+  check_groups(c, budget);
+  check_status(c);
+endtask
+
+
+// RUN SERVER
+// The helpers above run in this one process, for the same reason as the
+// setup accesses.
+localparam int MEM_CALL_INIT = 0;
+localparam int MEM_CALL_CONFIGURE = 1;
+localparam int MEM_CALL_CHAIN = 2;
+localparam int MEM_CALL_START = 3;
+localparam int MEM_CALL_DRAIN = 4;
+localparam int MEM_CALL_CHECK = 5;
+
+bit mem_call_pending = 1'b0;
+int mem_call_op;
+int mem_call_controller;
+bit mem_call_flag;
+logic [1023:0] mem_call_chain;
+
+initial begin : mem_run_server
+  forever begin
+    wait (mem_call_pending);
+    case (mem_call_op)
+      MEM_CALL_INIT: do_init();
+      MEM_CALL_CONFIGURE: do_configure(mem_call_controller);
+      MEM_CALL_CHAIN: do_set_chain(mem_call_chain);
+      MEM_CALL_START: do_start(mem_call_controller);
+      MEM_CALL_DRAIN: do_drain(mem_call_controller, mem_call_flag);
+      default: do_check(mem_call_controller, mem_call_flag);
+    endcase
+    mem_call_pending = 1'b0;
+  end
+end
+
+task automatic mem_call(input int op, input int c = 0, input bit flag = 1'b0);
+  mem_call_op = op;
+  mem_call_controller = c;
+  mem_call_flag = flag;
+  mem_call_pending = 1'b1;
+  wait (!mem_call_pending);
+endtask
+
+task automatic mem_init();
+  mem_call(MEM_CALL_INIT);
+endtask
+
+task automatic mem_configure(input int c);
+  mem_call(MEM_CALL_CONFIGURE, c);
+endtask
+
+task automatic mem_set_chain(input logic [1023:0] chain);
+  mem_call_chain = chain;
+  mem_call(MEM_CALL_CHAIN);
+endtask
+
+task automatic mem_start(input int c);
+  mem_call(MEM_CALL_START, c);
+endtask
+
+task automatic mem_drain(input int c, input bit peek = 1'b0);
+  mem_call(MEM_CALL_DRAIN, c, peek);
+endtask
+
+task automatic mem_check_run(input int c, input bit budget);
+  mem_call(MEM_CALL_CHECK, c, budget);
+endtask
+
+task automatic mem_run(input int c, input bit budget, input bit peek = 1'b0);
+  mem_start(c);
+  mem_drain(c, peek);
+  mem_check_run(c, budget);
+endtask
+
+// TESTS
+task automatic test_marchc_one();
+  mem_init();
+  plan_enable[0] = 1'b1;
+  mem_configure(0);
+  mem_run(0, 1'b1);
+endtask
+
+// Read data bits above each memory's width are driven high and must be ignored.
+task automatic test_marchc_eight();
+  mem_init();
+  for (int m = 0; m < 8; m++) begin
+    plan_enable[m] = 1'b1;
+    mem_model_fill_unused(m, 1'b1);
+  end
+  mem_configure(0);
+  mem_run(0, 1'b1);
+endtask
+
+task automatic test_marchc_groups();
+  mem_init();
+  for (int m = 0; m < 8; m++) begin
+    plan_enable[m] = 1'b1;
+    plan_group[m]  = m < 4 ? 2 : 5;
+  end
+  for (int m = 16; m < 24; m++) begin
+    plan_enable[m] = 1'b1;
+    plan_group[m]  = m < 20 ? 6 : 1;
+  end
+  mem_configure(0);
+  mem_configure(2);
+  mem_run(0, 1'b1);
+  mem_run(2, 1'b1);
+endtask
+
+task automatic test_fault_types();
+  logic [1023:0] chain = '0;
+  mem_init();
+  for (int m = 0; m < 8; m++) plan_enable[m] = 1'b1;
+
+  // stuck-at cells
+  mem_fault(0, FAULT_STUCK, 3, 9, 1);
+  mem_fault(0, FAULT_STUCK, 10, 20, 0);
+  // transitions
+  mem_fault(1, FAULT_NO_RISE, 2, 5, 0);
+  mem_fault(1, FAULT_NO_FALL, 7, 33, 0);
+  // couplings, inverting and forcing
+  mem_fault(2, FAULT_COUPLE_RISE, 9, 12, 2, 4, 12);
+  mem_fault(2, FAULT_COUPLE_FALL, 1, 40, 1, 14, 7);
+  // three and two failing I/Os in one word
+  mem_fault(3, FAULT_STUCK, 6, 9, 1);
+  mem_fault(3, FAULT_STUCK, 6, 21, 1);
+  mem_fault(3, FAULT_STUCK, 6, 37, 1);
+  mem_fault(3, FAULT_STUCK, 12, 3, 1);
+  mem_fault(3, FAULT_STUCK, 12, 63, 1);
+  // stuck I/O, also seen through a spare row
+  mem_fault(4, FAULT_IO, 0, 7, 0);
+  chain = chain_with_repair(chain, 4, 1, 5, 0, 0, 0, 0);
+  // fault in a spare row that replaces a faulty row
+  mem_fault(5, FAULT_STUCK, 8, 6, 1);
+  mem_fault(5, FAULT_STUCK, 2, 10, 1);
+  chain = chain_with_repair(chain, 5, 1, 2, 0, 0, 0, 0);
+  // fault in a spare I/O that replaces a stuck I/O
+  mem_fault(6, FAULT_IO, 0, 3, 0);
+  mem_fault(6, FAULT_STUCK, 20, 37, 1);
+  chain = chain_with_repair(chain, 6, 0, 0, 0, 2, 0, 3);
+  // fault where spare row 1 meets spare I/O 0
+  mem_fault(7, FAULT_STUCK, 33, 34, 0);
+  chain = chain_with_repair(chain, 7, 2, 0, 30, 1, 0, 0);
+
+  mem_set_chain(chain);
+  mem_configure(0);
+  mem_run(0, 1'b0);
+endtask
+
+// Random algorithm whose reads expect what the last write left
+task automatic test_programmed();
+  mem_init();
+  foreach (plan_enable[m]) plan_enable[m] = 1'b0;
+  plan_enable[0] = 1'b1;
+  plan_enable[4] = 1'b1;
+  plan_enable[6] = 1'b1;
+  plan_group[0]  = 1;
+  plan_group[4]  = 1;
+  plan_group[6]  = 1;
+  plan_enable[2] = 1'b1;
+  plan_enable[5] = 1'b1;
+  plan_group[2]  = 3;
+  plan_group[5]  = 3;
+
+  for (int run = 0; run < 4; run++) begin
+    int value = 0;
+    for (int e = 0; e < 16; e++) begin
+      int ops[$];
+      for (int k = 0; k < 6; k++) begin
+        if ((e == 0 && k == 0) || $urandom_range(1)) begin
+          value = $urandom_range(1);
+          ops.push_back(value ? OP_W1 : OP_W0);
+        end else begin
+          ops.push_back(value ? OP_R1 : OP_R0);
+        end
+      end
+      plan_element[0][e] = element_value(1'($urandom_range(1)), ops);
+    end
+    plan_last[0] = 15;
+    plan_background[0] = run;
+    plan_fast_row[0] = run % 2 == 1;
+    plan_xor_mask[0] = $urandom_range(16383, 1);
+    $display("run %0d: background %0d, fast row %0d, mask %h", run, plan_background[0],
+             plan_fast_row[0], plan_xor_mask[0]);
+    mem_configure(0);
+    mem_run(0, 1'b0);
+  end
+endtask
+
+// Two collars fail in the same cycles while the FIFO is full, one of them with
+// a stuck I/O, and the last element reads back to back after a direction change.
+task automatic test_hold(input int latency);
+  int base = latency == 2 ? 12 : 8;
+  mem_init();
+  for (int m = base; m < base + 3; m++) begin
+    plan_enable[m]   = 1'b1;
+    plan_latency2[m] = latency == 2;
+  end
+  plan_element[1][6] = element_value(1'b1, '{OP_R0, OP_R0, OP_R0});
+  plan_last[1] = 6;
+  for (int m = base; m < base + 2; m++) begin
+    mem_fault(m, FAULT_STUCK, 0, 0, 1);
+    mem_fault(m, FAULT_STUCK, 5, 7, 1);
+    mem_fault(m, FAULT_STUCK, 9, 12, 0);
+    mem_fault(m, FAULT_STUCK, 15, 15, 1);
+    mem_fault(m, FAULT_STUCK, 15, 3, 1);
+    mem_fault(m, FAULT_STUCK, 15, 5, 1);
+  end
+  mem_fault(base + 1, FAULT_IO, 0, 2, 0);
+  mem_configure(1);
+  mem_run(1, 1'b0);
+  if (fifo_depth_seen[1] < FIFO_DEPTH) begin
+    tb_error($sformatf("the FIFO never filled (at most %0d records seen)", fifo_depth_seen[1]));
+  end
+endtask
+
+task automatic test_faillog_drain();
+  mem_init();
+  for (int m = 16; m < 24; m++) begin
+    plan_enable[m] = 1'b1;
+    mem_fault(m, FAULT_STUCK, m % 8, 4 * (m % 32) + 1, 1);
+    mem_fault(m, FAULT_STUCK, 7 - m % 8, 2 + 4 * ((m + 5) % 32), 0);
+  end
+  // more than two I/Os in one word
+  mem_fault(17, FAULT_STUCK, 3, 0, 1);
+  mem_fault(17, FAULT_STUCK, 3, 8, 1);
+  mem_fault(17, FAULT_STUCK, 3, 124, 1);
+  mem_fault(23, FAULT_IO, 0, 31, 0);
+  mem_configure(2);
+  mem_run(2, 1'b0, 1'b1);
+endtask
+
+// Polls the controller and collar status through a March in eight groups and
+// compares its records, accesses and cycles with an identical quiet run.
+task automatic test_status_poll();
+  int slots[$];
+  longint quiet_span[8];
+  seg_array_t wvalues;
+  seg_array_t rvalues;
+  logic [1023:0] status;
+  bit fail_seen[2];
+  int polls = 0;
+  int group_seen = 0;
+
+  mem_init();
+  for (int m = 0; m < 8; m++) begin
+    plan_enable[m] = 1'b1;
+    plan_group[m]  = m;
+  end
+  mem_fault(1, FAULT_STUCK, 4, 17, 1);
+  mem_configure(0);
+  mem_run(0, 1'b0);
+  for (int g = 0; g < 8; g++) quiet_span[g] = group_span[0][g];
+
+  mem_start(0);
+  slots.push_back(ctrl_status_slot(0));
+  slots.push_back(fifo_status_slot(0));
+  slots.push_back(collar_status_slot(0));
+  slots.push_back(collar_status_slot(1));
+  mem_open(slots);
+  foreach (wvalues[s]) wvalues[s] = '0;
+  fail_seen = '{1'b0, 1'b0};
+  forever begin
+    mem_rw_all(wvalues, rvalues);
+    status = rvalues[ctrl_status_slot(0)];
+    if (status[CTRL_BUSY] !== 1'b1) break;
+    polls++;
+    if (status[CTRL_DONE] !== 1'b0 || status[CTRL_REFUSED] !== 1'b0 || ctrl_group(
+            status
+        ) < group_seen) begin
+      tb_error($sformatf("controller status %h while busy", status[14:0]));
+    end
+    group_seen = ctrl_group(status);
+    for (int m = 0; m < 2; m++) begin
+      logic [1023:0] collar = rvalues[collar_status_slot(m)];
+      if (collar[COLLAR_READY] !== 1'b0) begin
+        tb_error($sformatf("collar %0d ready while its controller is busy", m));
+      end
+      if (fail_seen[m] && collar[COLLAR_FAIL] !== 1'b1) begin
+        tb_error($sformatf("collar %0d fail cleared during the run", m));
+      end
+      fail_seen[m] = collar[COLLAR_FAIL] === 1'b1;
+    end
+  end
+  $display("%0d polls during the run", polls);
+  if (polls < 5) tb_error($sformatf("only %0d polls during the run", polls));
+  for (int m = 0; m < 2; m++) begin
+    logic [1023:0] collar = rvalues[collar_status_slot(m)];
+    if (collar[COLLAR_FAIL] !== (march_record_count(m) > 0) || collar[COLLAR_READY] !== 1'b1) begin
+      tb_error($sformatf(
+               "collar %0d status fail %b ready %b after the run",
+               m,
+               collar[COLLAR_FAIL],
+               collar[COLLAR_READY]
+               ));
+    end
+  end
+  mem_drain(0);
+  mem_check_run(0, 1'b0);
+  for (int g = 0; g < 8; g++) begin
+    if (group_span[0][g] != quiet_span[g]) begin
+      tb_error($sformatf(
+               "group %0d took %0d cycles polled and %0d quiet", g, group_span[0][g], quiet_span[g]
+               ));
+    end
+  end
+endtask
+
+task automatic test_chain();
+  logic [1023:0] chain = '0;
+  logic [1023:0] readback;
+  int slots[$];
+  mem_init();
+
+  for (int m = 0; m < MEMORIES; m++) begin
+    int rows = 1 << spec_row_bits(m);
+    int ios = mem_width(m);
+    chain = chain_with_repair(
+        chain,
+        m,
+        $urandom_range(
+            3
+        ),
+        $urandom_range(
+            rows - 1
+        ),
+        $urandom_range(
+            rows - 1
+        ),
+        $urandom_range(
+            3
+        ),
+        $urandom_range(
+            ios - 1
+        ),
+        $urandom_range(
+            ios - 1)
+    );
+  end
+  mem_set_chain(chain);
+  slots.push_back(CHAIN_SLOT);
+  mem_open(slots);
+  mem_seg_read(CHAIN_SLOT, readback);
+  if ((readback & seg_mask(CHAIN_SLOT)) !== chain) tb_error("repair chain read back differs");
+  slots.delete();
+  mem_open(slots);
+  chain_check_ports(chain);
+
+  // spare row 0 of memory 0 replaces the faulty row, memory 1 keeps it
+  mem_set_chain(chain_with_repair('0, 0, 1, 5, 0, 0, 0, 0));
+  mem_fault(0, FAULT_STUCK, 5, 9, 1);
+  mem_fault(1, FAULT_STUCK, 5, 9, 1);
+  plan_enable[0] = 1'b1;
+  plan_enable[1] = 1'b1;
+  mem_configure(0);
+  mem_run(0, 1'b0);
+  if (march_record_count(0) != 0 || march_record_count(1) == 0) begin
+    tb_error("March simulator does not see the repair");
+  end
+endtask
+
+task automatic test_chain_lock();
+  int slots[$];
+  logic [1023:0] status;
+  int size;
+  mem_init();
+  for (int m = 0; m < 8; m++) begin
+    plan_enable[m] = 1'b1;
+    plan_group[m]  = m;
+  end
+  mem_configure(0);
+
+  // the SIB stays closed while a March runs
+  mem_start(0);
+  slots.push_back(ctrl_status_slot(0));
+  slots.push_back(fifo_status_slot(0));
+  slots.push_back(CHAIN_SLOT);
+  mem_open(slots);
+  mem_seg_read(ctrl_status_slot(0), status);
+  if (status[CTRL_BUSY] !== 1'b1) tb_error("March ended before the lock was checked");
+  mem_drain(0);
+  mem_check_run(0, 1'b0);
+
+  // a start is refused while the SIB is open, and every memory is held
+  mem_open(slots);
+  if (!net_sib_open[CHAIN_SLOT]) tb_error("chain SIB did not open after the March");
+  wait_cycles(2);
+  if (o_mem_ready !== '0)
+    tb_error($sformatf("o_mem_ready %b with the chain SIB open", o_mem_ready));
+  for (int m = 0; m < 8; m++) mem_model_clear_log(m);
+  mem_seg_rw(ctrl_status_slot(0), 1024'(1) << CTRL_START, status);
+  wait_cycles(20);
+  mem_seg_read(ctrl_status_slot(0), status);
+  if (status[CTRL_REFUSED] !== 1'b1 || status[CTRL_BUSY] !== 1'b0) begin
+    tb_error(
+        $sformatf(
+        "start with the chain SIB open: refused %b busy %b", status[CTRL_REFUSED], status[CTRL_BUSY]
+        ));
+  end
+  for (int m = 0; m < 8; m++) begin
+    mem_model_log_size(m, size);
+    if (size != 0) tb_error($sformatf("memory %0d accessed after a refused start", m));
+  end
+  if (o_mem_ready !== '0) tb_error("o_mem_ready rose with the chain SIB still open");
+
+  // closed again, the start is taken and clears refused
+  slots.delete();
+  mem_open(slots);
+  wait_cycles(2);
+  if (o_mem_ready !== '1) tb_error("memories not ready after the chain SIB closed");
+  mem_run(0, 1'b0);
+endtask
+
+task automatic test_system_port();
+  bit accepted;
+  logic [63:0] data;
+  logic [63:0] expected;
+  int addresses[$];
+  mem_init();
+  mem_model_latency(4, 2);
+
+  // ready memories take system writes and reads
+  foreach (addresses[i]) addresses.delete();
+  for (int i = 0; i < 6; i++) addresses.push_back($urandom_range(mem_depth(0) - 1));
+  foreach (addresses[i]) begin
+    data = {$urandom, $urandom} & ((64'(1) << mem_width(0)) - 1);
+    sys_write(0, addresses[i], data, accepted);
+    if (!accepted) tb_error("system write refused while ready");
+    march_write(0, addresses[i], data);
+  end
+  foreach (addresses[i]) begin
+    sys_read(0, addresses[i], 1, data, accepted);
+    expected = 64'(march_read(0, addresses[i]));
+    if (!accepted || data !== expected) begin
+      tb_error($sformatf("system read of %h gave %h, expected %h", addresses[i], data, expected));
+    end
+  end
+  data = 64'h1234;
+  sys_write(4, 3, data, accepted);
+  march_write(4, 3, data);
+  sys_read(4, 3, 2, data, accepted);
+  if (!accepted || data !== 64'h1234) tb_error($sformatf("latency-2 system read gave %h", data));
+
+  // memories under test drop system requests, the others take them
+  for (int m = 0; m < 4; m++) plan_enable[m] = 1'b1;
+  mem_configure(0);
+  mem_start(0);
+  for (int i = 0; i < 12; i++) begin
+    int m = i % 4;
+    sys_write(m, i, 64'hFFFF, accepted);
+    if (accepted) tb_error($sformatf("memory %0d ready during its March", m));
+    sys_read(m, i, 1, data, accepted);
+    if (accepted) tb_error($sformatf("memory %0d ready during its March", m));
+    sys_write(8, i, 64'(i), accepted);
+    if (!accepted) tb_error("memory 8 not ready while its controller is idle");
+    march_write(8, i, 64'(i));
+  end
+  mem_drain(0);
+  mem_check_run(0, 1'b0);
+endtask
+
+task automatic test_reset_midmarch();
+  int slots[$];
+  logic [1023:0] status;
+  int size;
+  mem_init();
+  for (int m = 0; m < 8; m++) plan_enable[m] = 1'b1;
+  mem_configure(0);
+  mem_start(0);
+  wait_cycles(300);
+  sys_reset(5);
+  for (int m = 0; m < 8; m++) mem_model_clear_log(m);
+
+  // setup access from the first cycle after the reset
+  slots.push_back(ctrl_config_slot(0));
+  slots.push_back(ctrl_status_slot(0));
+  slots.push_back(collar_config_slot(0));
+  mem_open(slots);
+  mem_seg_read(ctrl_status_slot(0), status);
+  if (status[14:0] !== '0)
+    tb_error($sformatf("controller status %h after the reset", status[14:0]));
+  slots.delete();
+  mem_open(slots);
+  mem_wait_ready();
+  for (int m = 0; m < 8; m++) begin
+    mem_model_log_size(m, size);
+    if (size != 0) tb_error($sformatf("memory %0d accessed after the reset", m));
+  end
+
+  // the controller runs normally afterwards
+  mem_init();
+  for (int m = 0; m < 8; m++) plan_enable[m] = 1'b1;
+  mem_configure(0);
+  mem_run(0, 1'b1);
+endtask
+
+task automatic test_default_table();
+  mem_init();
+  plan_enable[0] = 1'b1;
+  mem_configure(0);
+  mem_run(0, 1'b1);
+endtask
+
+// DISPATCH
+task automatic run_mem_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "mem_marchc_one": test_marchc_one();
+    "mem_marchc_eight": test_marchc_eight();
+    "mem_marchc_groups": test_marchc_groups();
+    "mem_fault_types": test_fault_types();
+    "mem_programmed": test_programmed();
+    "mem_hold_lat1": test_hold(1);
+    "mem_hold_lat2": test_hold(2);
+    "mem_faillog_drain": test_faillog_drain();
+    "mem_status_poll": test_status_poll();
+    "mem_chain": test_chain();
+    "mem_chain_lock": test_chain_lock();
+    "mem_system_port": test_system_port();
+    "mem_reset_midmarch": test_reset_midmarch();
+    "mem_default_table": test_default_table();
+    default: found = 1'b0;
+  endcase
+endtask

@@ -1,0 +1,820 @@
+// Packet-network tests.
+
+// COMMON SETUP
+task automatic net_geometry(int words, int mask_words, int slices);
+  geo_words = words;
+  geo_mask_words = mask_words;
+  geo_slices = slices;
+endtask
+
+function automatic void net_deselect_all();
+  foreach (node_cfg[n]) node_cfg[n].enable = 1'b0;
+endfunction
+
+task automatic net_node(int n, bit compare, int channels, int offset, int mask_offset, int shifts,
+                        int window);
+  node_cfg[n] = '{1'b1, compare, channels, offset, mask_offset, shifts, window};
+endtask
+
+// Puts the listed nodes at random, non-overlapping places in the slices.
+// The geometry is chosen to fit, with some padding.
+task automatic net_random_layout(int nodes[$], int max_channels, int compare_off_percent);
+  int channels[NUM_NODES];
+  int order[$];
+  int data_bits;
+  int mask_bits;
+  int words;
+  int mask_words;
+  int position;
+  int mask_position;
+  int spare;
+  int mask_spare;
+  int slices;
+
+  data_bits = 0;
+  mask_bits = 0;
+  foreach (nodes[i]) begin
+    channels[nodes[i]] = $urandom_range(max_channels, 1);
+    data_bits += 2 * channels[nodes[i]];
+    mask_bits += channels[nodes[i]];
+  end
+  words = (data_bits + 15) / 16 + $urandom_range(1, 0);
+  if (words > 16) words = 16;
+  mask_words = (mask_bits + 15) / 16 + $urandom_range(1, 0);
+  if (mask_words > 16) mask_words = 16;
+  // enough words per pattern that an acknowledge is back before the next CAPTURE
+  slices = $urandom_range(8, 2);
+  if (slices * words < 16) slices = (16 + words - 1) / words;
+
+  order = nodes;
+  order.shuffle();
+  spare = 16 * words - data_bits;
+  mask_spare = 16 * mask_words - mask_bits;
+  position = 0;
+  mask_position = 0;
+  net_deselect_all();
+  foreach (order[i]) begin
+    int n;
+    int pad;
+    n   = order[i];
+    pad = $urandom_range(spare, 0);
+    if (position + pad > 255 - 2 * channels[n]) pad = 0;
+    spare -= pad;
+    position += pad;
+    pad = $urandom_range(mask_spare, 0);
+    if (mask_position + pad > 255 - channels[n]) pad = 0;
+    mask_spare -= pad;
+    mask_position += pad;
+    net_node(n, $urandom_range(99) >= compare_off_percent, channels[n], position, mask_position,
+             $urandom_range(slices + 2, 1), 40);
+    position += 2 * channels[n];
+    mask_position += channels[n];
+  end
+  net_geometry(words, mask_words, slices);
+endtask
+
+// Random chains of up to max_length bits and a quick clock controller
+task automatic net_random_cores(int max_length);
+  int lengths[CHANNELS];
+  for (int n = 0; n < NUM_NODES; n++) begin
+    foreach (lengths[ch]) lengths[ch] = $urandom_range(max_length, 1);
+    core_setup(n, lengths, $urandom(), $urandom_range(4, 1), $urandom_range(3, 1));
+  end
+endtask
+
+function automatic void net_print_layout();
+  $display("geometry W %0d Wm %0d P %0d", geo_words, geo_mask_words, geo_slices);
+  for (int n = 0; n < NUM_NODES; n++) begin
+    if (node_cfg[n].enable) begin
+      $display("node %0d compare %0b C %0d O %0d M %0d S %0d window %0d", n, node_cfg[n].compare,
+               node_cfg[n].channels, node_cfg[n].offset, node_cfg[n].mask_offset,
+               node_cfg[n].shifts, node_cfg[n].window);
+    end
+  end
+endfunction
+
+// Random sets on the listed nodes, with the layout changed between sets
+task automatic net_random_sets(int nodes[$], int sets, int max_channels, int compare_off_percent,
+                               int gap_percent);
+  for (int set = 0; set < sets; set++) begin
+    net_random_layout(nodes, max_channels, compare_off_percent);
+    net_print_layout();
+    node_apply();
+    if (!tap_pinbus_model) pinbus_set(1'b1);
+    stream_reset_words();
+    put_pattern_set($urandom_range(6, 3), 50, $urandom_range(1, 0));
+    stream_spread(gap_percent);
+    stream_fill_expected();
+    // a few failing shifts on compare-on nodes
+    repeat (4) begin
+      int n;
+      int slice;
+      int channel;
+      n = nodes[$urandom_range(nodes.size()-1)];
+      slice = $urandom_range(slice_word.size() - 1);
+      channel = $urandom_range(node_cfg[n].channels - 1);
+      flip_expected(n, slice, channel);
+    end
+    stream_run();
+  end
+endtask
+
+// TESTS
+task automatic test_net_one_node();
+  int nodes[$];
+  net_random_cores(40);
+  nodes = '{$urandom_range(NUM_NODES - 1)};
+  net_random_sets(nodes, 3, CHANNELS, 0, 15);
+endtask
+
+task automatic test_net_six_nodes();
+  int nodes[$];
+  int all  [$];
+  net_random_cores(24);
+  for (int n = 0; n < NUM_NODES; n++) all.push_back(n);
+  all.shuffle();
+  for (int i = 0; i < 6; i++) nodes.push_back(all[i]);
+  net_random_sets(nodes, 2, 10, 0, 10);
+endtask
+
+task automatic test_net_eight_nodes();
+  int nodes[$];
+  net_random_cores(24);
+  for (int n = 0; n < NUM_NODES; n++) nodes.push_back(n);
+  net_random_sets(nodes, 2, 8, 25, 10);
+endtask
+
+// Fields that end in the last word of the slice, with the offsets moved
+// between pattern sets while the nodes are idle.
+task automatic test_net_last_word_field();
+  localparam int SETS = 6;
+  int words[SETS] = '{3, 3, 1, 5, 5, 2};
+  int channels[SETS] = '{11, 8, 8, 16, 13, 9};
+  int offsets[SETS] = '{26, 28, 0, 48, 54, 14};
+  net_random_cores(16);
+  for (int set = 0; set < SETS; set++) begin
+    int slices;
+    slices = (16 + words[set] - 1) / words[set];
+    if (slices < 6) slices = 6;
+    net_deselect_all();
+    net_geometry(words[set], 2, slices);
+    net_node(2, 1'b1, channels[set], offsets[set], 0, 6, 20);
+    // a second node in the first word, compare off on odd sets
+    if (words[set] > 1) net_node(5, set % 2 == 0, 4, 0, 16, 4, 20);
+    net_print_layout();
+    node_apply();
+    if (!tap_pinbus_model) pinbus_set(1'b1);
+    stream_reset_words();
+    put_pattern_set(4, 50, 1'b1);
+    stream_spread(set == 0 ? 0 : 10);
+    stream_fill_expected();
+    flip_expected(2, 7, channels[set] - 1);
+    stream_run();
+  end
+endtask
+
+// Masks changed per pattern, errors by expected bits and injected into the
+// captures, sticky fail, and the fail count driven into saturation.
+task automatic test_net_compare_masks();
+  localparam int PATTERNS = 6;
+  localparam int NODE = 3;
+  localparam int C = 6;
+  localparam int P = 10;
+  localparam int S = 8;
+  localparam int LENGTH = 8;
+  logic [C-1:0] mask[PATTERNS];
+  bit failing[PATTERNS][S];
+  int expected_fails;
+  logic [STATUS_BITS-1:0] status;
+  int lengths[CHANNELS];
+
+  foreach (lengths[ch]) lengths[ch] = LENGTH;
+  core_setup(NODE, lengths, $urandom(), 3, 2);
+  net_deselect_all();
+  net_geometry(2, 1, P);
+  net_node(NODE, 1'b1, C, 9, 5, S, 10);
+  node_apply();
+  pinbus_set(1'b1);
+
+  // a mask slice before every pattern
+  stream_reset_words();
+  put_control(OP_START, 1'b1);
+  for (int p = 0; p < PATTERNS; p++) begin
+    put_mask_slice();
+    put_data_slices();
+    if (p == PATTERNS - 1) put_control(OP_END, 1'b0);
+    else put_control(OP_CAPTURE, 1'b1);
+  end
+  stream_spread(10);
+  stream_fill_expected();
+  foreach (mask[p]) begin
+    mask[p] = C'($urandom());
+    if (p == 0) mask[p] = '1;
+    for (int i = 0; i < C; i++) set_mask_bit(NODE, p, i, mask[p][i]);
+  end
+
+  // errors: a flipped expected bit or an injected capture error per shift
+  foreach (failing[p, j]) failing[p][j] = 1'b0;
+  for (int p = 1; p < PATTERNS; p++) begin
+    for (int j = 0; j < S; j++) begin
+      int channel;
+      int kind;
+      channel = $urandom_range(C - 1);
+      kind = $urandom_range(3);
+      case (kind)
+        0: begin
+          flip_expected(NODE, p * P + (P - S) + j, channel);
+          failing[p][j] = !mask[p][channel];
+        end
+        1: begin
+          // capture p - 1 feeds pattern p, its bit j leaves at shift j
+          core_inject(NODE, p - 1, channel, j);
+          failing[p][j] = !mask[p][channel];
+        end
+        default: ;
+      endcase
+    end
+  end
+  expected_fails = 0;
+  foreach (failing[p, j]) expected_fails += failing[p][j];
+  stream_run();
+  status = STATUS_BITS'(stream_status(NODE));
+  if (status[19:4] != expected_fails || status[0] != (expected_fails > 0)) begin
+    tb_error($sformatf(
+             "model counts %0d failing shifts, the test placed %0d", status[19:4], expected_fails
+             ));
+  end
+
+  // saturation: every shift of one long pattern fails
+  net_geometry(1, 1, 65536);
+  net_node(NODE, 1'b1, 1, 4, 0, 65536, 10);
+  node_apply();
+  stream_reset_words();
+  put_control(OP_START, 1'b0);
+  put_data_slices();
+  put_control(OP_END, 1'b0);
+  stream_spread(0);
+  stream_fill_expected();
+  for (int s = 0; s < 65536; s++) flip_expected(NODE, s, 0);
+  stream_run();
+  status = STATUS_BITS'(stream_status(NODE));
+  if (status[19:4] != 16'hFFFF) tb_error($sformatf("model fail count %0d", status[19:4]));
+
+  // the count stays saturated over a further set
+  net_geometry(1, 1, 20);
+  stream_set_global(1, 1, 20);
+  stream_reset_words();
+  put_control(OP_START, 1'b0);
+  put_data_slices();
+  put_control(OP_END, 1'b0);
+  stream_spread(0);
+  stream_fill_expected();
+  for (int s = 0; s < 20; s++) flip_expected(NODE, s, 0);
+  net_open('{GLOBAL_SLOT});
+  seg_write(GLOBAL_SLOT, global_value());
+  net_open('{2 + 2 * NODE});
+  stream_run();
+  status = STATUS_BITS'(stream_status(NODE));
+  if (status[19:4] != 16'hFFFF || status[35:20] != 2) begin
+    tb_error($sformatf("model status after saturation: %s", status_text(status)));
+  end
+endtask
+
+// Responses written into the returned stream
+task automatic test_net_compare_off();
+  int lengths[CHANNELS];
+  // W = 1, one shift every cycle
+  foreach (lengths[ch]) lengths[ch] = $urandom_range(20, 1);
+  core_setup(6, lengths, $urandom(), 2, 1);
+  net_deselect_all();
+  net_geometry(1, 1, 24);
+  net_node(6, 1'b0, 8, 0, 0, 20, 10);
+  net_print_layout();
+  node_apply();
+  pinbus_set(1'b1);
+  stream_reset_words();
+  put_pattern_set(5, 30, 1'b0);
+  stream_spread(0);
+  stream_run();
+
+  // W = 7, three compare-off nodes beside a compare-on one
+  net_random_cores(30);
+  net_deselect_all();
+  net_geometry(7, 3, 5);
+  net_node(0, 1'b0, 16, 3, 0, 5, 20);
+  net_node(4, 1'b0, 5, 40, 16, 4, 20);
+  net_node(7, 1'b1, 7, 60, 21, 5, 20);
+  net_node(3, 1'b0, 11, 90, 28, 3, 20);
+  net_print_layout();
+  node_apply();
+  stream_reset_words();
+  put_pattern_set(6, 50, 1'b1);
+  stream_spread(0);
+  stream_fill_expected();
+  stream_run();
+
+  // the same with gaps, where split fields are not compared
+  stream_reset_words();
+  put_pattern_set(4, 50, 1'b1);
+  stream_spread(20);
+  node_apply();
+  stream_run();
+endtask
+
+// The six-core stream of the response limit. Node 0 acknowledges after the
+// given delay, the others at their own limits.
+task automatic net_six_core_stream(int delay, int patterns, int slices, int gap_percent);
+  int lengths[CHANNELS];
+  net_deselect_all();
+  net_geometry(12, 6, slices);
+  for (int k = 0; k < 6; k++) begin
+    net_node(k, 1'b1, 16, 32 * k, 16 * k, slices, 7 + 2 * k);
+    foreach (lengths[ch]) lengths[ch] = $urandom_range(slices, 1);
+    core_setup(k, lengths, $urandom(), k == 0 ? delay : 7 + 2 * k, $urandom_range(4, 1));
+  end
+  node_apply();
+  pinbus_set(1'b1);
+  stream_reset_words();
+  put_control(OP_START, 1'b1);
+  for (int p = 0; p < patterns; p++) begin
+    put_mask_slice();
+    put_data_slices();
+    if (p == patterns - 1) put_control(OP_END, 1'b0);
+    else put_control(OP_CAPTURE, 1'b1);
+  end
+  stream_spread(gap_percent);
+  stream_fill_expected();
+endtask
+
+task automatic test_net_capture_limit();
+  localparam int PATTERNS = 5;
+  localparam int P = 12;
+  logic [STATUS_BITS-1:0] status;
+  net_six_core_stream(7, PATTERNS, P, 0);
+  // node 0 answers each capture at a different delay up to the limit
+  for (int k = 0; k < PATTERNS - 1; k++) core_delay_at(0, k, k == 1 ? 7 : $urandom_range(7, 1));
+  stream_run();
+  for (int k = 0; k < 6; k++) begin
+    status = STATUS_BITS'(stream_status(k));
+    if (status[1] || stream_shift_count(k) != PATTERNS * P) begin
+      tb_error($sformatf(
+               "model: node %0d at its limit has overrun %b and %0d shifts, %s",
+               k,
+               status[1],
+               stream_shift_count(
+                   k
+               ),
+               "expected 0 and all slices"
+               ));
+    end
+  end
+endtask
+
+task automatic test_net_capture_late();
+  localparam int PATTERNS = 5;
+  localparam int P = 12;
+  logic [STATUS_BITS-1:0] status;
+  // node 0 one cycle late, node 3 in time for its shifts but outside a
+  // shorter window
+  net_six_core_stream(8, PATTERNS, P, 0);
+  node_cfg[3].window = 5;
+  node_apply();
+  stream_run();
+  status = STATUS_BITS'(stream_status(0));
+  // the first slice after every capture is lost
+  if (!status[1] || stream_shift_count(0) != PATTERNS * P - (PATTERNS - 1)) begin
+    tb_error($sformatf(
+             "model: node 0 at d = 8 has overrun %b and %0d shifts, expected 1 and %0d",
+             status[1],
+             stream_shift_count(
+                 0
+             ),
+             PATTERNS * P - (PATTERNS - 1)
+             ));
+  end
+  status = STATUS_BITS'(stream_status(3));
+  if (!status[1] || stream_shift_count(3) != PATTERNS * P) begin
+    tb_error($sformatf(
+             "model: node 3 past its window has overrun %b and %0d shifts",
+             status[1],
+             stream_shift_count(
+                 3
+             )
+             ));
+  end
+  for (int k = 1; k < 6; k++) begin
+    status = STATUS_BITS'(stream_status(k));
+    if (k != 3 && status[1]) tb_error($sformatf("model: node %0d overruns at its limit", k));
+  end
+
+  // node 0 answers quickly but holds the acknowledge past the next CAPTURE
+  net_six_core_stream(5, PATTERNS, P, 0);
+  core_timing(0, 5, 160);
+  stream_fill_expected();
+  stream_run();
+  status = STATUS_BITS'(stream_status(0));
+  if (!status[1] || stream_shift_count(0) >= PATTERNS * P) begin
+    tb_error($sformatf(
+             "model: node 0 with a slow acknowledge has overrun %b and %0d shifts",
+             status[1],
+             stream_shift_count(
+                 0
+             )
+             ));
+  end
+endtask
+
+// A bad control word stops the selected nodes until they are written again.
+task automatic test_net_framing();
+  logic [BUS_WIDTH-1:0] bad[4] = '{16'hA5CA, 16'hA5D2, 16'hA5C1, 16'hA5C0};
+  logic [STATUS_BITS-1:0] status;
+  int nodes[$];
+  net_random_cores(12);
+  foreach (bad[b]) begin
+    nodes = '{1, 6};
+    net_random_layout(nodes, 6, 0);
+    net_print_layout();
+    node_apply();
+    if (!tap_pinbus_model) pinbus_set(1'b1);
+    stream_reset_words();
+    put_pattern_set(4, 50, 1'b0);
+    // the second control word turns bad, and a whole further set follows
+    stream_words[control_word[2]] = bad[b];
+    put_pattern_set(2, 0, 1'b0);
+    stream_spread(10);
+    stream_fill_expected();
+    $display("bad control word %h", bad[b]);
+    stream_run();
+    foreach (nodes[i]) begin
+      status = STATUS_BITS'(stream_status(nodes[i]));
+      if (!status[2] || status[35:20] != 1) begin
+        tb_error($sformatf("model: node %0d after the bad word %s", nodes[i], status_text(status)
+                 ));
+      end
+    end
+
+    // a write of the configuration restarts the node
+    node_apply();
+    stream_reset_words();
+    put_pattern_set(3, 50, 1'b1);
+    stream_spread(10);
+    stream_fill_expected();
+    stream_run();
+  end
+endtask
+
+// Reported latency against the measured one for several selections
+task automatic test_net_bypass_latency();
+  logic [SEG_MAX_BITS-1:0] value;
+  logic [7:0] selections[$] = '{8'h00, 8'hFF, 8'h01, 8'h80, 8'hA5, 8'h3C};
+  int measured;
+  int selected;
+  repeat (3) selections.push_back(8'($urandom()));
+  foreach (selections[i]) begin
+    net_deselect_all();
+    net_geometry(2, 1, 4);
+    selected = 0;
+    for (int n = 0; n < NUM_NODES; n++) begin
+      if (selections[i][n]) begin
+        net_node(n, 1'b1, 4, 0, 0, 4, 10);
+        selected++;
+      end
+    end
+    node_apply();
+    if (!tap_pinbus_model) pinbus_set(1'b1);
+    net_open('{GLOBAL_SLOT});
+    seg_read(GLOBAL_SLOT, value);
+    measure_latency(measured);
+    $display("selection %b: reported %0d measured %0d", selections[i], value[31:24], measured);
+    if (measured != 2 + 5 * selected + (NUM_NODES - selected) + 7 * PIPE_STAGES) begin
+      tb_error($sformatf(
+               "selection %b: measured latency %0d, expected %0d",
+               selections[i],
+               measured,
+               2 + 5 * selected + (NUM_NODES - selected) + 7 * PIPE_STAGES
+               ));
+    end
+    if (value[31:24] != measured) begin
+      tb_error($sformatf(
+               "selection %b: reported latency %0d, measured %0d",
+               selections[i],
+               value[31:24],
+               measured
+               ));
+    end
+  end
+endtask
+
+// Every field of every node written and read back
+task automatic test_net_node_fields();
+  logic [SEG_MAX_BITS-1:0] value;
+  logic [SEG_MAX_BITS-1:0] written[NUM_NODES];
+  logic [STATUS_BITS-1:0] status[NUM_NODES];
+  int slots[$];
+  int measured;
+  int selected;
+  slots = '{GLOBAL_SLOT};
+  for (int n = 0; n < NUM_NODES; n++) slots.push_back(1 + 2 * n);
+  net_open(slots);
+  for (int round = 0; round < 4; round++) begin
+    for (int n = 0; n < NUM_NODES; n++) begin
+      value = '0;
+      case (round)
+        0: value[45:0] = '1;
+        1: value[45:0] = {14'($urandom()), $urandom()};
+        2: value[45:0] = (n % 2 == 0) ? {23{2'b01}} : {23{2'b10}};
+        default: begin
+          // a layout that fits, for the latency measurement below
+          value[45:0] = {14'($urandom()), $urandom()};
+          value[21:6] = '0;
+        end
+      endcase
+      written[n] = value;
+      seg_write(1 + 2 * n, value);
+    end
+    value = '0;
+    value[23:0] = 24'($urandom());
+    if (round == 0 || round == 3) value[7:0] = '1;
+    seg_write(GLOBAL_SLOT, value);
+    // the library compares every configuration segment it reads
+    for (int n = 0; n < NUM_NODES; n++) begin
+      seg_read(1 + 2 * n, value);
+      if (!COMPARE_EN) written[n][1] = 1'b0;
+      if (value[45:0] !== written[n][45:0]) begin
+        tb_error($sformatf(
+                 "node %0d configuration read %h, written %h", n, value[45:0], written[n][45:0]));
+      end
+    end
+    seg_read(GLOBAL_SLOT, value);
+  end
+
+  // status cleared by the writes, latency of the last selection
+  slots.delete();
+  selected = 0;
+  for (int n = 0; n < NUM_NODES; n++) begin
+    slots.push_back(2 + 2 * n);
+    selected += written[n][0];
+  end
+  slots.push_back(GLOBAL_SLOT);
+  net_open(slots);
+  node_read_status(status);
+  foreach (status[n]) begin
+    if (status[n] !== '0)
+      tb_error($sformatf("node %0d status %s after a write", n, status_text(status[n])));
+  end
+  seg_read(GLOBAL_SLOT, value);
+  for (int n = 0; n < NUM_NODES; n++) begin
+    node_cfg[n] = '{
+        written[n][0],
+        written[n][1],
+        int'(written[n][5:2]) + 1,
+        int'(written[n][13:6]),
+        int'(written[n][21:14]),
+        int'(written[n][37:22]) + 1,
+        int'(written[n][45:38])
+    };
+    model_node_written(n);
+  end
+  stream_set_global(int'(value[3:0]) + 1, int'(value[7:4]) + 1, int'(value[23:8]) + 1);
+  stream_forget();
+  pinbus_set(1'b1);
+  measure_latency(measured);
+  if (measured != value[31:24]) begin
+    tb_error($sformatf(
+             "reported latency %0d with %0d nodes selected, measured %0d",
+             value[31:24],
+             selected,
+             measured
+             ));
+  end
+endtask
+
+// Six cores at 16 channels: efficiency and overhead from the returned stream
+task automatic test_net_efficiency();
+  localparam int PATTERNS = 8;
+  localparam int P = 12;
+  int  total;
+  int  data;
+  real efficiency;
+  real overhead;
+  bit  consecutive;
+  net_six_core_stream(7, PATTERNS, P, 0);
+  stream_run();
+  total = bus_returned.size();
+  consecutive = 1'b1;
+  for (int i = 1; i < total; i++) begin
+    if (bus_returned[i].cycle != bus_returned[i-1].cycle + 1) consecutive = 1'b0;
+  end
+  // data words are the slices, counted by position in the returned stream
+  data = 0;
+  foreach (slice_word[s]) data += geo_words;
+  overhead   = real'(total - 1 - data) / PATTERNS;
+  efficiency = real'(data) / (data + overhead * PATTERNS);
+  $display("METRIC bus_efficiency=%0.4f overhead_words=%0d", efficiency, $rtoi(overhead + 0.5));
+  if (total != stream_words.size())
+    tb_error($sformatf("%0d words returned, %0d sent", total, stream_words.size()));
+  if (!consecutive) tb_error("the returned stream has gaps");
+  if (efficiency < 0.95) tb_error($sformatf("bus efficiency %0.4f below 0.95", efficiency));
+  if (overhead > 8.0) tb_error($sformatf("overhead %0.2f words per pattern", overhead));
+  for (int k = 0; k < 6; k++) begin
+    if (stream_shift_count(k) != PATTERNS * P) begin
+      tb_error($sformatf(
+               "model: node %0d applies %0d of %0d slices", k, stream_shift_count(k), PATTERNS * P
+               ));
+    end
+  end
+endtask
+
+// Status read through the TAP while the stream runs
+task automatic test_net_status_poll();
+  int nodes[$] = '{0, 2, 5};
+  logic [STATUS_BITS-1:0] status[NUM_NODES];
+  longint poll_start;
+  longint poll_end;
+  int polls;
+  net_random_cores(20);
+  net_random_layout(nodes, 8, 0);
+  net_geometry(geo_words, geo_mask_words, 48);
+  foreach (nodes[i]) node_cfg[nodes[i]].shifts = $urandom_range(48, 4);
+  net_print_layout();
+  node_apply();
+  pinbus_set(1'b1);
+  stream_reset_words();
+  put_pattern_set(24, 50, 1'b1);
+  stream_spread(20);
+  stream_fill_expected();
+  repeat (12) flip_expected(nodes[$urandom_range(2)], $urandom_range(slice_word.size() - 1), 0);
+  stream_launch();
+  polls = 0;
+  while (bus_cycle < run_end - 600) begin
+    poll_start = bus_cycle;
+    node_read_status(status);
+    poll_end = bus_cycle;
+    polls++;
+    foreach (nodes[i]) begin
+      bit matched;
+      int n;
+      n = nodes[i];
+      matched = 1'b0;
+      for (longint c = poll_start - 10; c <= poll_end + 10 && !matched; c++) begin
+        if (status_matches(status[n], STATUS_BITS'(stream_status_at(n, c)))) matched = 1'b1;
+      end
+      if (!matched) begin
+        net_error($sformatf(
+                  "node %0d polled %s, not a model status of cycles %0d to %0d",
+                  n,
+                  status_text(
+                      status[n]
+                  ),
+                  poll_start,
+                  poll_end
+                  ));
+      end
+    end
+  end
+  $display("%0d polls", polls);
+  stream_finish();
+  node_check_status();
+endtask
+
+// TRST in the middle of a status scan and of a running stream, then a word and
+// a TAP access in the first cycle after it. The nodes keep their place in the
+// set, and finish it when the rest of the stream comes with the pins enabled
+// again.
+task automatic test_net_trst_midscan();
+  int nodes[$] = '{3, 4};
+  int cut;
+  int slice;
+  longint trst_cycle;
+  logic [4095:0] dout;
+  logic pinbus;
+  bus_entry_t rest[$];
+  net_random_cores(20);
+  net_random_layout(nodes, 8, 0);
+  net_print_layout();
+  node_apply();
+  pinbus_set(1'b1);
+  stream_reset_words();
+  put_pattern_set(24, 50, 1'b1);
+  stream_spread(0);
+  stream_fill_expected();
+  // cut inside a data slice some 400 cycles on, gaps around the reset, and
+  // ignored words from the first cycle after it
+  slice = 0;
+  while (slice < slice_word.size() - 1 && word_entry[slice_word[slice]] < 400) slice++;
+  cut = word_entry[slice_word[slice]+geo_words/2];
+  for (int i = cut; i < bus_stream.size(); i++) rest.push_back(bus_stream[i]);
+  for (int i = cut; i < bus_stream.size(); i++) bus_stream[i] = {1'b0, 1'b0, bus_stream[i].data};
+  for (int i = cut + 9; i < bus_stream.size(); i++) bus_stream[i].pin_valid = 1'b1;
+  stream_append_ignored(400);
+  stream_launch();
+  trst_cycle = run_start + cut + 5;
+  // a status scan left in Shift-DR
+  net_scan_abort(40, '0, dout);
+  if (bus_cycle >= trst_cycle) tb_error("the status scan ends after the planned TRST");
+  wait_until_cycle(trst_cycle);
+  tap_trst(3);
+
+  // first cycle after the reset: the TAP runs again and the pins are ignored
+  tap_reset();
+  tap_dr(32, '0, dout);
+  if (dout[31:0] !== IDCODE_VALUE) tb_error($sformatf("IDCODE %h after TRST", dout[31:0]));
+  pinbus_get(pinbus);
+  stream_finish();
+
+  // the nodes wait in mid-slice for words that do not come
+  net_open('{2 + 2 * nodes[0], 2 + 2 * nodes[1]});
+  node_check_status();
+
+  // the rest of the set
+  pinbus_set(1'b1);
+  bus_stream = rest;
+  stream_run();
+
+  // and a whole set without a new configuration
+  stream_reset_words();
+  put_pattern_set(3, 50, 1'b1);
+  stream_spread(10);
+  stream_fill_expected();
+  stream_run();
+endtask
+
+// i_rst_n in the middle of a pattern
+task automatic test_net_reset_midpattern();
+  int nodes[$] = '{0, 7, 2};
+  int cut;
+  logic [4095:0] dout;
+  logic [STATUS_BITS-1:0] status[NUM_NODES];
+  logic pinbus;
+  net_random_cores(20);
+  net_random_layout(nodes, 6, 0);
+  net_print_layout();
+  node_apply();
+  pinbus_set(1'b1);
+  stream_reset_words();
+  put_pattern_set(6, 50, 1'b1);
+  stream_spread(0);
+  stream_fill_expected();
+  cut = word_entry[slice_word[3*geo_slices+1]];
+  for (int i = cut; i < bus_stream.size(); i++) bus_stream[i].taken = 1'b0;
+  stream_append_ignored(400);
+  stream_launch();
+  wait_until_cycle(run_start + cut - 1);
+  sys_reset(6);
+  count_check = 1'b0;
+
+  // first cycle after the reset
+  tap_reset();
+  tap_dr(32, '0, dout);
+  if (dout[31:0] !== IDCODE_VALUE) tb_error($sformatf("IDCODE %h after reset", dout[31:0]));
+  pinbus_get(pinbus);
+  stream_finish();
+  count_check = 1'b1;
+
+  // everything at reset values
+  net_open('{GLOBAL_SLOT, 2, 4, 6, 8, 10, 12, 14, 16});
+  node_read_status(status);
+  foreach (status[n]) begin
+    if (status[n] !== '0)
+      tb_error($sformatf("node %0d status %s after reset", n, status_text(status[n])));
+  end
+
+  // a whole set after new configuration
+  net_random_cores(20);
+  net_random_layout(nodes, 6, 0);
+  node_apply();
+  pinbus_set(1'b1);
+  stream_reset_words();
+  put_pattern_set(3, 50, 1'b1);
+  stream_spread(10);
+  stream_fill_expected();
+  stream_run();
+endtask
+
+task automatic run_net_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "net_node_fields": test_net_node_fields();
+    "net_one_node": test_net_one_node();
+    "net_six_nodes": test_net_six_nodes();
+    "net_eight_nodes": test_net_eight_nodes();
+    "net_last_word_field": test_net_last_word_field();
+    "net_compare_masks": test_net_compare_masks();
+    "net_compare_off": test_net_compare_off();
+    "net_capture_limit": test_net_capture_limit();
+    "net_capture_late": test_net_capture_late();
+    "net_framing": test_net_framing();
+    "net_bypass_latency": test_net_bypass_latency();
+    "net_efficiency": test_net_efficiency();
+    "net_status_poll": test_net_status_poll();
+    "net_trst_midscan": test_net_trst_midscan();
+    "net_reset_midpattern": test_net_reset_midpattern();
+    default: found = 1'b0;
+  endcase
+  if (found) begin
+    wait_cycles(10);
+    if (net_errors > BUS_ERROR_PRINTS) begin
+      $display("%0d network errors in all", net_errors);
+    end
+  end
+endtask
