@@ -14,6 +14,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "doc", "mutants.rst")
 UNITS = os.path.join(ROOT, "dv", "mutants", "units.list")
 RUNNER = os.path.join(ROOT, "dv", "run_tests.py")
+PROOF = os.path.join(ROOT, "scripts", "mutant_proof.sh")
 ROW_PREFIX = '   "M'
 
 
@@ -81,8 +82,23 @@ def apply(mutant, rtl):
     return ""
 
 
+def prove_mutant(mutant, rtl, folder):
+    """A row whose catching test is 'proof' is closed by an equivalence proof instead."""
+    with open(os.path.join(folder, "proof.log"), "w") as log:
+        code = subprocess.run([PROOF, mutant.id, rtl, os.path.join(folder, "proof")], stdout=log,
+                              stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL).returncode
+    if code == 0:
+        mutant.outcome = "equivalent"
+    elif code == 1:
+        mutant.outcome = "survived"
+        mutant.detail = "the proof found a difference"
+    else:
+        mutant.outcome, mutant.detail = "error", f"the proof did not close, see {folder}/proof.log"
+    return mutant
+
+
 def run_mutant(mutant, out, baseline):
-    if not baseline.get(mutant.test, False):
+    if mutant.test != "proof" and not baseline.get(mutant.test, False):
         mutant.outcome, mutant.detail = "error", f"test {mutant.test} fails on the clean RTL"
         return mutant
     folder = os.path.join(out, mutant.id)
@@ -93,6 +109,8 @@ def run_mutant(mutant, out, baseline):
     if problem:
         mutant.outcome, mutant.detail = "error", problem
         return mutant
+    if mutant.test == "proof":
+        return prove_mutant(mutant, rtl, folder)
     results = run_tests(rtl, os.path.join(folder, "test"), [mutant.test])
     rows = [row for row in results or [] if "result" in row]
     outcomes = {row["result"] for row in rows}
@@ -136,7 +154,7 @@ def main():
 
     # Every catching test must pass on the clean RTL first, or its kills mean nothing.
     baseline = {}
-    tests = {mutant.test for mutant in runnable}
+    tests = {mutant.test for mutant in runnable if mutant.test != "proof"}
     if tests:
         results = run_tests(os.path.join(ROOT, "rtl"), os.path.join(out, "baseline"), tests)
         if results is None:
@@ -166,10 +184,12 @@ def main():
         open(TABLE, "w").write("\n".join(lines))
 
     killed = sum(mutant.outcome == "killed" for mutant in selected)
+    proved = sum(mutant.outcome == "equivalent" for mutant in selected)
     survived = [m for m in selected if m.outcome == "survived" and not m.result.startswith("waived")]
     waived = sum(m.outcome == "survived" and m.result.startswith("waived") for m in selected)
     errors = sum(mutant.outcome == "error" for mutant in selected)
-    print(f"mutants: {killed} killed, {len(survived)} survived, {waived} waived, {errors} errors")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {len(survived)} survived, "
+          f"{waived} waived, {errors} errors")
     return 1 if survived or errors or not selected else 0
 
 

@@ -1,0 +1,41 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+# MUTANT COPY
+# Row M002 of doc/mutants.rst, applied to its line only. The unrenamed copy is kept under
+# mutant/ so that it can be compared with the copy of the mutant runner.
+! mkdir -p mutant
+! sed "77s/^\( *\)\.RESET(1'b0)\$/\1.RESET(1'b1)/" shk_tap.sv > mutant/shk_tap.sv
+! test "$(diff shk_tap.sv mutant/shk_tap.sv | grep -c '^[<>]')" = 2
+
+# The proof takes no implications, so the concurrent assertions are cut from both copies.
+! sed '/^  \/\/ ASSERTIONS$/,/^endmodule/{/^endmodule/!d}' shk_tap.sv > golden_tap.sv
+! sed -e '/^  \/\/ ASSERTIONS$/,/^endmodule/{/^endmodule/!d}' -e 's/^module shk_tap$/module shk_tap_m002/' mutant/shk_tap.sv > mutant_tap.sv
+! grep -q '^module shk_tap_m002$' mutant_tap.sv
+
+# OUTPUT LATCH
+# The latch is the same in both copies, has the same gate, and follows all logic. It is
+# replaced by a wire, so equal outputs here mean equal latch inputs in every cycle.
+read_verilog -sv <<EOT
+module shk_latch (
+  input  logic i_en,
+  input  logic i_d,
+  output logic o_q
+);
+  assign o_q = i_d;
+endmodule
+EOT
+
+read_slang --top mutant_m002_miter shk_pkg.sv shk_sync2.sv golden_tap.sv mutant_tap.sv mutant_m002_miter.sv
+prep -top mutant_m002_miter
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr
+
+[files]
+../rtl/shk_pkg.sv
+../rtl/shk_sync2.sv
+../rtl/shk_tap.sv
+mutant_m002_miter.sv
