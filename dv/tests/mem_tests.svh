@@ -1043,6 +1043,115 @@ task automatic test_default_table();
   mem_run(0, 1'b1);
 endtask
 
+// A system reset while a March reads ones from latency-2 collars, then a clean
+// March C- on the same collars. The reset point is a count of the watched
+// memory's accesses, inside an r1 element of March C- with the solid
+// background (element 2 from 3 N, element 4 from 7 N).
+task automatic reset_lat2_point(input int c, input int watched, input int accesses);
+  int first = c == 0 ? 4 : 12;
+  int slots[$];
+  int size;
+  int waited;
+  logic [1023:0] status;
+
+  mem_init();
+  for (int m = first; m < first + 4; m++) begin
+    plan_enable[m]   = 1'b1;
+    plan_latency2[m] = 1'b1;
+  end
+  mem_configure(c);
+  mem_start(c);
+
+  waited = 0;
+  do begin
+    @(negedge clk);
+    mem_model_log_size(watched, size);
+    waited++;
+  end while (size < accesses && waited < 20000);
+  $display("controller %0d: reset after access %0d of memory %0d", c, size, watched);
+  if (size != accesses) begin
+    tb_error($sformatf(
+             "memory %0d at access %0d, the reset was planned at %0d", watched, size, accesses));
+  end
+  for (int m = first; m < first + 4; m++) begin
+    logic [63:0] ones = (64'(1) << mem_width(m)) - 1;
+    if ((i_mem_rdata[m] & ones) !== ones) begin
+      tb_error($sformatf(
+               "memory %0d read data %h at the reset, expected all ones", m, i_mem_rdata[m]));
+    end
+  end
+  sys_reset(5);
+  for (int m = first; m < first + 4; m++) mem_model_clear_log(m);
+
+  // everything at reset values, the collars at latency 1
+  slots.push_back(ctrl_status_slot(c));
+  slots.push_back(fifo_status_slot(c));
+  for (int m = first; m < first + 4; m++) begin
+    slots.push_back(collar_config_slot(m));
+    slots.push_back(collar_status_slot(m));
+  end
+  mem_open(slots);
+  mem_seg_read(ctrl_status_slot(c), status);
+  if (status[14:0] !== '0) begin
+    tb_error($sformatf("controller %0d status %h after the reset", c, status[14:0]));
+  end
+  mem_seg_read(fifo_status_slot(c), status);
+  if (status[FIFO_HEAD_VALID] !== 1'b0 || fifo_count(status) != 0) begin
+    tb_error($sformatf("FIFO %0d holds %0d records after the reset", c, fifo_count(status)));
+  end
+  for (int m = first; m < first + 4; m++) begin
+    mem_seg_read(collar_status_slot(m), status);
+    if (status[COLLAR_FAIL] !== 1'b0) tb_error($sformatf("collar %0d fail after the reset", m));
+  end
+  slots.delete();
+  mem_open(slots);
+  mem_wait_ready();
+  for (int m = first; m < first + 4; m++) begin
+    mem_model_log_size(m, size);
+    if (size != 0) tb_error($sformatf("memory %0d accessed after the reset", m));
+  end
+
+  // the same collars again, fault free
+  mem_init();
+  for (int m = first; m < first + 4; m++) begin
+    plan_enable[m]   = 1'b1;
+    plan_latency2[m] = 1'b1;
+  end
+  mem_configure(c);
+  mem_run(c, 1'b1);
+  for (int m = first; m < first + 4; m++) begin
+    if (march_record_count(m) != 0) begin
+      tb_error($sformatf("March simulator gives memory %0d records without faults", m));
+    end
+  end
+  if (ctrl_fail(run_status[c]) !== '0) begin
+    tb_error($sformatf("controller %0d fail %b after a clean run", c, ctrl_fail(run_status[c])));
+  end
+  for (int m = first; m < first + 4; m++) slots.push_back(collar_status_slot(m));
+  mem_open(slots);
+  for (int m = first; m < first + 4; m++) begin
+    mem_seg_read(collar_status_slot(m), status);
+    if (status[COLLAR_FAIL] !== 1'b0 || status[COLLAR_READY] !== 1'b1) begin
+      tb_error($sformatf(
+               "collar %0d status fail %b ready %b after a clean run",
+               m,
+               status[COLLAR_FAIL],
+               status[COLLAR_READY]
+               ));
+    end
+  end
+  slots.delete();
+  mem_open(slots);
+endtask
+
+task automatic test_reset_lat2();
+  // memories 12 to 15 have 32 words, memories 6 and 7 have 128
+  reset_lat2_point(1, 12, 3 * 32 + 2 * 5 + 1);
+  reset_lat2_point(0, 6, 3 * 128 + 2 * 70 + 2);
+  reset_lat2_point(1, 12, 7 * 32 + 2 * 20 + 1);
+  reset_lat2_point(0, 6, 7 * 128 + 2 * 110 + 1);
+endtask
+
 // DISPATCH
 task automatic run_mem_test(input string name, output bit found);
   found = 1'b1;
@@ -1060,6 +1169,7 @@ task automatic run_mem_test(input string name, output bit found);
     "mem_chain_lock": test_chain_lock();
     "mem_system_port": test_system_port();
     "mem_reset_midmarch": test_reset_midmarch();
+    "mem_reset_lat2": test_reset_lat2();
     "mem_default_table": test_default_table();
     default: found = 1'b0;
   endcase

@@ -791,6 +791,223 @@ task automatic test_net_reset_midpattern();
   stream_run();
 endtask
 
+// IDLE NODES
+// Core outputs must stay low while idle_watch is set.
+bit idle_watch = 1'b0;
+int idle_violations = 0;
+
+always @(posedge clk) begin : idle_monitor
+  if (idle_watch && i_rst_n === 1'b1 && !reset_before) begin
+    if (o_core_scan_en !== '0 || o_core_shift_en !== '0 || o_core_capture_req !== '0) begin
+      idle_violations++;
+      if (idle_violations <= 10) begin
+        tb_error($sformatf(
+                 "cycle %0d: idle nodes drive scan_en %b shift_en %b capture_req %b",
+                 bus_cycle,
+                 o_core_scan_en,
+                 o_core_shift_en,
+                 o_core_capture_req
+                 ));
+      end
+    end
+  end
+end
+
+// A bus word that is never START. Control words other than START come at the
+// given chance, and all other words avoid the sync field.
+function automatic logic [BUS_WIDTH-1:0] idle_word(int control_percent);
+  logic [BUS_WIDTH-1:0] word;
+  if ($urandom_range(99) < control_percent) begin
+    do word = {CONTROL_SYNC, 4'($urandom())}; while (word[1:0] == OP_START);
+    return word;
+  end
+  do word = BUS_WIDTH'($urandom()); while (word[15:4] == CONTROL_SYNC);
+  return word;
+endfunction
+
+// Capture-DR, Exit1-DR and Update-DR with no shift. Every configuration
+// segment in the path counts as written with its own value, and no bit of it
+// moves on the way. A shifting scan would move other bits through the enable
+// bit and change the bus latency while it shifts.
+task automatic net_update_in_place();
+  logic tdo;
+  if (tap_ir_model != IR_SETUP) tap_ir(IR_SETUP);
+  if (tap_state == TAP_RESET_STATE) tap_clock(1'b0, 1'b0, 1'b0, tdo);
+  tap_state = TAP_IDLE;
+  tap_clock(1'b1, 1'b0, 1'b0, tdo);
+  tap_clock(1'b0, 1'b0, 1'b0, tdo);
+  tap_clock(1'b1, 1'b0, 1'b0, tdo);
+  tap_clock(1'b1, 1'b0, 1'b0, tdo);
+  tap_clock(1'b0, 1'b0, 1'b0, tdo);
+  tap_settle();
+endtask
+
+// One back-to-back run of words that are never START, with node configuration
+// writes through the TAP while the words flow. The returned stream must be
+// the sent one at the reported latency.
+task automatic idle_passthrough_run(int written[$], int words, int control_percent, int writes);
+  logic [SEG_MAX_BITS-1:0] value;
+  int latency;
+  int returned;
+  int mismatches;
+  int spacing;
+  longint sent_cycle;
+
+  net_open('{GLOBAL_SLOT});
+  seg_read(GLOBAL_SLOT, value);
+  latency = int'(value[31:24]);
+  if (latency != spec_latency(net_selected_nodes()) || latency != stream_latency()) begin
+    tb_error($sformatf(
+             "reported latency %0d, expected %0d", latency, spec_latency(net_selected_nodes())));
+  end
+
+  // the written nodes' configuration segments stay in the path
+  begin
+    int slots[$];
+    foreach (written[i]) slots.push_back(1 + 2 * written[i]);
+    net_open(slots);
+  end
+
+  stream_reset_words();
+  for (int i = 0; i < words; i++) stream_words.push_back(idle_word(control_percent));
+  stream_spread(0);
+  idle_watch = 1'b1;
+  stream_launch();
+
+  spacing = (words - 200) / writes;
+  for (int k = 0; k < writes; k++) begin
+    wait_until_cycle(run_start + latency + 100 + k * spacing + $urandom_range(spacing / 2));
+    net_update_in_place();
+    $display("configuration write ends in cycle %0d", bus_cycle);
+  end
+  stream_finish();
+  idle_watch = 1'b0;
+
+  // word for word, independently of the stream model
+  returned   = bus_returned.size();
+  if (returned != words) tb_error($sformatf("%0d words returned, %0d sent", returned, words));
+  mismatches = 0;
+  for (int i = 0; i < returned && i < words && mismatches < 10; i++) begin
+    sent_cycle = run_start + word_entry[i];
+    if (bus_returned[i].cycle != sent_cycle + latency ||
+        bus_returned[i].data !== stream_words[i]) begin
+      mismatches++;
+      tb_error($sformatf(
+               "word %0d %h sent in cycle %0d returned as %h in cycle %0d, expected cycle %0d",
+               i,
+               stream_words[i],
+               sent_cycle,
+               bus_returned[i].data,
+               bus_returned[i].cycle,
+               sent_cycle + latency
+               ));
+    end
+  end
+endtask
+
+// Status of every enabled node is zero after the run.
+task automatic idle_check_status();
+  logic [STATUS_BITS-1:0] status[NUM_NODES];
+  int slots[$];
+  int enabled[$];
+  void'(enabled_nodes(enabled));
+  foreach (enabled[i]) slots.push_back(2 + 2 * enabled[i]);
+  net_open(slots);
+  node_check_status();
+  node_read_status(status);
+  foreach (enabled[i]) begin
+    if (status[enabled[i]] !== '0) begin
+      tb_error($sformatf(
+               "node %0d status %s after a run without START",
+               enabled[i],
+               status_text(
+                   status[enabled[i]]
+               )
+               ));
+    end
+  end
+endtask
+
+// Idle compare-off nodes with their fields on data, a long run of words that
+// are never START, and configuration writes of node 0 while the words flow
+task automatic test_net_idle_passthrough();
+  net_random_cores(20);
+
+  // node 0 alone in the path, random data only
+  net_deselect_all();
+  net_geometry(4, 2, 6);
+  net_node(0, 1'b0, 16, 8, 0, 6, 20);
+  net_node(5, 1'b0, 7, 44, 16, 4, 20);
+  net_print_layout();
+  node_apply();
+  pinbus_set(1'b1);
+  idle_passthrough_run('{0}, 2500, 0, 6);
+  idle_check_status();
+
+  // fields moved, both nodes in the path, control words other than START
+  net_deselect_all();
+  net_geometry(3, 2, 9);
+  net_node(0, 1'b0, 12, 20, 2, 9, 20);
+  net_node(5, 1'b0, 5, 1, 14, 3, 20);
+  net_print_layout();
+  node_apply();
+  idle_passthrough_run('{0, 5}, 2500, 3, 6);
+  idle_check_status();
+
+  // node 0 alone selected, its field across a word boundary
+  net_deselect_all();
+  net_geometry(2, 1, 3);
+  net_node(0, 1'b0, 9, 7, 0, 3, 20);
+  net_print_layout();
+  node_apply();
+  idle_passthrough_run('{0}, 1500, 3, 4);
+  idle_check_status();
+
+  // the write without a shift counts as a write: it clears a framing error
+  begin
+    seg_array_t rvalues;
+    slot_flags_t new_open;
+    logic [STATUS_BITS-1:0] status;
+    node_cfg[0].compare = 1'b1;
+    node_apply();
+    stream_reset_words();
+    put_control(OP_START, 1'b0);
+    put_data_slices();
+    stream_words.push_back(control(2'b00, 1'b0));
+    stream_spread(0);
+    stream_fill_expected();
+    stream_run();
+
+    // The scan that opens the configuration SIB does not write the segment,
+    // which joins the path only at its Update-DR.
+    foreach (new_open[s]) new_open[s] = 1'b0;
+    new_open[1] = 1'b1;
+    new_open[2] = 1'b1;
+    net_scan(net_shift_back_values(), new_open, rvalues);
+    status = rvalues[2][STATUS_BITS-1:0];
+    if (status[2] !== 1'b1) begin
+      tb_error($sformatf("node 0 status %s before the write, expected framing", status_text(status)
+               ));
+    end
+    net_update_in_place();
+    model_node_written(0);
+    stream_forget();
+    net_rw_all(net_shift_back_values(), rvalues);
+    status = rvalues[2][STATUS_BITS-1:0];
+    if (status !== '0) begin
+      tb_error($sformatf("node 0 status %s after a write without shift", status_text(status)));
+    end
+
+    // and the node takes the next set
+    net_open('{2});
+    stream_reset_words();
+    put_pattern_set(3, 50, 1'b1);
+    stream_spread(0);
+    stream_fill_expected();
+    stream_run();
+  end
+endtask
+
 task automatic run_net_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -809,6 +1026,7 @@ task automatic run_net_test(input string name, output bit found);
     "net_status_poll": test_net_status_poll();
     "net_trst_midscan": test_net_trst_midscan();
     "net_reset_midpattern": test_net_reset_midpattern();
+    "net_idle_passthrough": test_net_idle_passthrough();
     default: found = 1'b0;
   endcase
   if (found) begin
