@@ -1,0 +1,180 @@
+Design review
+=============
+
+The plan was reviewed twice before and during the design, each time by
+readers who worked concrete cases through it. The table keeps each fault that
+held, in our own terms, with the fix and the test or run that covers it. A
+covering test marked "not yet run" does not exist yet, because its unit is not
+built. The test names are those of ``make test``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 32 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+   * - F1
+     - high
+     - At TCK = clk/4, TDO was loaded two to three cycles after the
+       synchronized shift edge, 62 to 94 ns after TCK rose, so the host's
+       sample at 62.5 ns took every read-back bit late.
+     - The shifting register's new bit is on TDO from the same clock edge
+       that shifts it, 31 to 47 ns after TCK rises. The specification states
+       the ratio of 4 and the output budget.
+     - ``setup_idcode_bypass`` (IDCODE and BYPASS at clk/4, sampled on the
+       rising edge), ``setup_readback``
+   * - F2
+     - high
+     - Configuration, status and the repair chain shared SIBs, so polling
+       BIST or loader status shifted live microcode, collar settings and all
+       shadow registers during a March or the fuse load.
+     - Separate configuration and status SIBs per unit. The repair chain has
+       its own SIB, locked closed while the loader owns the chain.
+       Configuration is written only while its unit is idle.
+     - ``net_status_poll``, ``mem_status_poll``; polling during the fuse load
+       not yet run
+   * - F3
+     - high
+     - At read latency 2, with the record register full and back-to-back
+       reads, a second read already inside the macro replaced the held data,
+       so a fail was lost or logged against the wrong row.
+     - Latency-1 collars hold on a failing read whose record is not taken,
+       and the macro keeps the data. Latency-2 collars have one record
+       register and hold while an access is inside the macro and the
+       register is occupied and not taken, or loading.
+     - ``mem_hold_lat1``, ``mem_hold_lat2``; the hold proof is not yet run
+   * - F4
+     - high
+     - A repair installed by Apply lost its changed flag in a verify run, so
+       Program wrote no record and the repair was gone at the next power-on.
+     - Analysis starts from the current shadow value. Apply sets an unfused
+       bit per memory, and Program encodes the shadow value of every unfused
+       memory.
+     - Repair, Apply, verify, Program, reset and load: not yet run
+   * - F5
+     - high
+     - A Program cut by reset, or one failed fuse bit, left a record with a
+       bad CRC, and every later load stopped before pass 2 and released all
+       memories unrepaired.
+     - The start bit is written last. A bad CRC stops parsing, but the newest
+       good records before it are still loaded and an error is flagged.
+       Program is refused after a load error.
+     - Good records followed by a bad CRC, and reset in mid-Program followed
+       by a load: not yet run
+   * - F6
+     - medium
+     - After the TAP took the network from the sequencer, the SIBs stayed as
+       the sequencer left them, so the TAP's first scan landed in node
+       offsets and microcode.
+     - Every SIB closes in the cycle after the network changes master.
+     - ``setup_sib_owner`` (TAP ownership ending and starting); preemption of
+       a running sequence not yet run
+   * - F7
+     - high
+     - A 16K x 64 collar with an encoded record register came to about 720
+       cells against the limit of 600.
+     - Latency-1 collars keep no record register, because the held macro
+       output is the storage. Only latency-2 collars have one. A collar
+       passes a failing read as its row and failing-bit vector, and each
+       controller encodes the first and last failing I/O and the
+       more-than-two flag once, after its arbiter.
+     - ``make synth``, collar cells per collar type
+   * - F8
+     - medium
+     - A full four-phase capture handshake needed 5 + 2d cycles before the
+       first shift, and the six-core stream offers 8, so overrun was set on
+       every pattern once the clock controller took 3 cycles.
+     - Shifting resumes one cycle after the rising acknowledge, the return
+       to zero overlaps the next shifts, and the specification states the
+       response limit (d of 7 cycles for the six-core stream).
+     - ``net_capture_limit`` (d = 7, no overrun), ``net_capture_late``
+       (d = 8, overrun)
+   * - F9
+     - medium
+     - The engine estimate of 4,000 cells left out about 1,900 state flops
+       and the state select.
+     - The estimate is 6,000 cells, and the state may live in a register
+       file behind the RAM wrapper.
+     - ``make synth`` engine cells against the estimate: not yet run
+   * - F10
+     - medium
+     - A sequencer SCAN right after PLAY captured node status while the last
+       slices were still in node 7's pipeline.
+     - A SCAN after a PLAY waits for the reported pipe latency, and the
+       specification gives the tester the same draining rule.
+     - Sequencer PLAY then SCAN against the model's final counts: not yet run
+
+The fuse capacity (one insertion using every spare of all 24 memories needs
+1,168 bits of the 1,024) is a property of the format. Fuse-full reports it.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 32 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+   * - S1
+     - high
+     - The shadow registers drive the repair ports directly, so while the
+       chain rotated (Apply, Program, or the chain SIB open) a memory in
+       system use saw its neighbours' bits as repairs, and a March on another
+       controller logged false faults.
+     - Every memory is blocked and ``o_mem_ready`` low while the chain SIB is
+       open or the loader owns the chain. The chain SIB cannot open during a
+       March, a March start is refused while the chain is open or owned, and
+       Apply and Program are refused during a March.
+     - ``setup_chain``, ``mem_chain_lock``; Apply and Program refusals not yet
+       run
+   * - S2
+     - high
+     - A Program cut before a start bit left body bits set behind a zero
+       start bit. The next Program appended at the same place, the OTP merged
+       the two records, and every later load stopped at a bad CRC.
+     - Six ones (start bit, index 31) form a skip record that the loader
+       passes over. Program covers a non-blank tail with skip records, last
+       one first, and counts them in its fit check.
+     - Reset in mid-Program, then Program and load: not yet run
+   * - S3
+     - high
+     - A sense-amplifier fault after an earlier row repair fails in the spare
+       row too, and the engine declared the memory unrepairable although a
+       spare I/O would repair it.
+     - A fault in a replaced row forces its I/Os, and a fault in a replaced
+       I/O forces its row. Only a fault in both a replaced row and a replaced
+       I/O is unrepairable.
+     - Stuck I/O after a fused row repair, analysis result: not yet run
+   * - S4
+     - high
+     - TDO moved 31 to 47 ns after TCK rose at every rate, inside the high
+       phase below about 10.7 MHz, so a host sampling late in the high phase
+       read every bit early.
+     - TDO and its enable pass through latches transparent while the TCK pin
+       is low.
+     - ``setup_tdo_timing`` (clk/16 and clk/4)
+   * - S5
+     - medium
+     - TRST left the pin-bus enable set, so the TAP kept ownership, the pins
+       kept feeding the bus and open SIBs stayed open.
+     - TRST and Test-Logic-Reset clear the pin-bus enable, which ends TAP
+       ownership and closes the SIBs.
+     - ``setup_trst``, ``net_trst_midscan``
+   * - S6
+     - medium
+     - The changed flags stayed set after Apply, so a second Apply marked
+       fused repairs as unfused and Program wrote them again, reaching
+       fuse-full on repairs that fit.
+     - Apply clears a memory's changed flag once its solution is in the
+       shadow register.
+     - Two Apply and Program rounds on two controllers: not yet run
