@@ -693,7 +693,9 @@ Node configuration segment
 
 A write of this segment (Update-DR with it in the path) returns the node to
 idle, clears its status and mask, and ends any handshake (``o_core_capture_req``
-low).
+low). While the segment is shifted, its ``enable`` bit, and with it the node's
+latency, changes with each shift, so words passing the node while it shifts
+are unspecified, even when the scan writes back the same value.
 
 Node status segment
 ~~~~~~~~~~~~~~~~~~~

@@ -29,13 +29,15 @@ Existing tests
        ``net_eight_nodes``, ``net_last_word_field``, ``net_compare_masks``,
        ``net_compare_off``, ``net_capture_limit``, ``net_capture_late``,
        ``net_framing``, ``net_bypass_latency``, ``net_efficiency``,
-       ``net_status_poll``, ``net_trst_midscan``, ``net_reset_midpattern``
+       ``net_status_poll``, ``net_trst_midscan``, ``net_reset_midpattern``,
+       ``net_idle_passthrough``
    * - Memory test
      - ``mem_marchc_one``, ``mem_marchc_eight``, ``mem_marchc_groups``,
        ``mem_fault_types``, ``mem_programmed``, ``mem_hold_lat1``,
        ``mem_hold_lat2``, ``mem_faillog_drain``, ``mem_status_poll``,
        ``mem_chain``, ``mem_chain_lock``, ``mem_system_port``,
-       ``mem_reset_midmarch``, and ``mem_default_table`` outside CI
+       ``mem_reset_midmarch``, ``mem_reset_lat2``, and ``mem_default_table``
+       outside CI
 
 Planned tests
 -------------
