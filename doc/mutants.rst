@@ -1,0 +1,47 @@
+Mutants
+=======
+
+Each row below is a deliberate bug, a one-line change to the RTL that a test
+must catch. The mutant script applies a row only to a copy of the RTL under
+``build/mutants/``, never to ``rtl/`` itself, and runs the row's catching test
+on that copy. A failing test, a failed assertion or the testbench's cycle
+watchdog kills the mutant. A build error or a wall-clock time-out is an error,
+not a kill.
+
+A row whose catching test is ``proof`` has no test that could tell it from
+the design. It is closed by a proof that the copy is equivalent to the RTL,
+run by ``scripts/mutant_proof.sh``. At most two rows are waived, each with its
+reason in the result column.
+
+Lines were drawn with ``shuf``, half from control logic and half from the
+datapath, and the fault on each line was drawn from a fixed list of operators.
+Rows are only ever added. A row is removed only if it no longer builds or its
+line is gone.
+
+.. csv-table::
+   :header: "Id", "Unit", "Location", "Old text", "New text", "Catching test", "Result"
+
+   "M001", "tap", "rtl/shk_tap.sv:152", "assign in_reset_state = (state_r == TEST_LOGIC_RESET);", "assign in_reset_state = (state_r != TEST_LOGIC_RESET);", "setup_trst", "killed"
+   "M002", "tap", "rtl/shk_tap.sv:77", ".RESET(1'b0)", ".RESET(1'b1)", "proof", "equivalent"
+   "M003", "cfg", "rtl/shk_cfg_seg.sv:26", "shift_nxt = (shift_r & ~RO_MASK) | (i_ro_value & RO_MASK);", "shift_nxt = (shift_r & ~RO_MASK) | (i_ro_value | RO_MASK);", "setup_readback", "killed"
+   "M004", "cfg", "rtl/shk_cfg_seg.sv:27", "end else if (i_sel && i_scan_ctl.shift) begin", "end else if (!(i_sel && i_scan_ctl.shift)) begin", "setup_readback", "killed"
+   "M005", "cfg", "rtl/shk_cfg_sib.sv:31", "open_r <= 1'b0;", "open_r <= 1'b1;", "setup_readback", "killed"
+   "M006", "pipe", "rtl/shk_pipe.sv:96", "if (i_node_enable[n]) latency = latency + LATENCY_W'(SELECT_EXTRA);", "if (!(i_node_enable[n])) latency = latency + LATENCY_W'(SELECT_EXTRA);", "net_bypass_latency", "killed"
+   "M007", "pipe", "rtl/shk_pipe.sv:34", "in_r.valid <= 1'b0;", "in_r.valid <= 1'b1;", "net_bypass_latency", "killed"
+   "M008", "node", "rtl/shk_node.sv:276", "end else if (request_r && (wait_r != cfg.window)) begin", "end else if (request_r || (wait_r != cfg.window)) begin", "net_capture_late", "killed"
+   "M009", "node", "rtl/shk_node.sv:320", "shift_r <= 1'b0;", "shift_r <= 1'b1;", "net_six_nodes", "killed"
+   "M010", "node", "rtl/shk_node.sv:145", "assign take = i_bus.valid && cfg.enable && !framing_r;", "assign take = i_bus.valid && cfg.enable || !framing_r;", "net_six_nodes", "killed"
+   "M011", "node", "rtl/shk_node.sv:216", "assign field_base = (phase_r == PH_MASK) ? cfg.mask_offset[OFFSET_W-1:BIT_W]", "assign field_base = (phase_r != PH_MASK) ? cfg.mask_offset[OFFSET_W-1:BIT_W]", "net_six_nodes", "killed"
+   "M012", "node", "rtl/shk_node.sv:322", "insert_r <= 1'b0;", "insert_r <= 1'b1;", "net_idle_passthrough", "killed"
+   "M013", "mbc", "rtl/shk_mbc.sv:333", "if (advance) begin", "if (!(advance)) begin", "mem_programmed", "killed"
+   "M014", "mbc", "rtl/shk_mbc.sv:372", "if (!quiet) begin", "if (!(!quiet)) begin", "mem_programmed", "killed"
+   "M015", "mbc", "rtl/shk_mbc.sv:275", "assign row_mask = ~(ALL_ONES << row_bits_r);", "assign row_mask = (ALL_ONES << row_bits_r);", "mem_programmed", "killed"
+   "M016", "mbc", "rtl/shk_mbc.sv:269", "(MEM_TABLE[FIRST+j].row_bits > next_row_bits)) begin", "(MEM_TABLE[FIRST+j].row_bits >= next_row_bits)) begin", "proof", "equivalent"
+   "M017", "col", "rtl/shk_col.sv:175", "assign participates = i_op.valid & under_test & (i_op.group == group) &", "assign participates = i_op.valid & under_test | (i_op.group == group) &", "mem_fault_types", "killed"
+   "M018", "col", "rtl/shk_col.sv:275", "assign o_hold = compare_stuck | (inside_r & ((record_valid_r & ~i_rec_take) | record_load));", "assign o_hold = compare_stuck | (inside_r & ((record_valid_r & i_rec_take) | record_load));", "mem_hold_lat2", "killed"
+   "M019", "col", "rtl/shk_col.sv:166", "assign latency2 = LATENCY2_EN & cfg_value[CFG_LATENCY2];", "assign latency2 = LATENCY2_EN | cfg_value[CFG_LATENCY2];", "mem_fault_types", "killed"
+   "M020", "col", "rtl/shk_col.sv:250", "inside_r <= 1'b0;", "inside_r <= 1'b1;", "mem_reset_lat2", "killed"
+   "M021", "bira", "rtl/shk_bira.sv:84", "captured_valid_r <= 1'b0;", "captured_valid_r <= 1'b1;", "mem_faillog_drain", "waived: the flag is loaded at every Capture-DR of its segment, and a pop can only follow such a capture, so its reset value is never read"
+   "M022", "bira", "rtl/shk_bira_fifo.sv:76", "assign o_ready = count_r != FILL_W'(DEPTH);", "assign o_ready = count_r == FILL_W'(DEPTH);", "mem_faillog_drain", "killed"
+   "M023", "bira", "rtl/shk_bira.sv:48", ".RESET(1'b1),", ".RESET(1'b0),", "mem_faillog_drain", "waived: the bit is read-only and loads its constant at every Capture-DR before it can be shifted out, so its reset value is never seen"
+   "M024", "bira", "rtl/shk_bira_fifo.sv:71", ".i_re(1'b1),", ".i_re(1'b0),", "mem_faillog_drain", "killed"
