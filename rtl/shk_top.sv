@@ -428,9 +428,9 @@ module shk_top
   assign o_axi_wlast = 1'b0;
   assign o_axi_bready = 1'b0;
 
-  // REGISTERS (not built: every access completes with an error)
+  // REGISTERS (not built: every access outside reset completes with an error)
   assign o_apb_prdata = '0;
-  assign o_apb_pready = 1'b1;
+  assign o_apb_pready = i_rst_n;
   assign o_apb_pslverr = 1'b1;
   assign o_irq = 1'b0;
 

@@ -82,7 +82,7 @@ engine is not built.
 - **Not built yet.** The redundancy-analysis engine, the fuse manager
   (power-on load, Apply, Program), the in-system sequencer and the register
   block. Their outputs are driven idle: the OTP and AXI outputs issue nothing,
-  every APB access completes with `pslverr`, and `o_irq` stays low. There is
+  every APB access outside reset completes with `pslverr`, and `o_irq` stays low. There is
   no register header yet.
 - **No fuse load.** Memories are released as soon as reset ends, with empty
   shadow registers, instead of after the load.
