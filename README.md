@@ -27,7 +27,9 @@ test bugs `doc/mutants.rst`.
 ## Features that work today
 
 Everything below runs at the top level in `make test` against the
-testbench's behavioural models and the C reference models.
+testbench's behavioural models and the C reference models, with assertions on,
+on fixed seeds, some tests from a random initial state of the design, and one
+test per group also under Verilator.
 
 - **TAP.** IEEE 1149.1 controller oversampled in `clk`, TCK up to `clk`/4,
   with IDCODE, BYPASS, SETUP and PINBUS. TDO and its enable pass through
