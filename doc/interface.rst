@@ -828,7 +828,8 @@ Controller status segment
      - The last start was refused. Cleared by an accepted start.
 
 A start while busy is ignored. A start is refused while the repair-chain SIB
-is open or the loader owns the chain.
+is open, while the loader owns the chain, or while the controller's
+``analysis_busy`` is 1.
 
 Fault FIFO configuration segment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -844,8 +845,12 @@ Fault FIFO configuration segment
      - ``log_only``
      - 0
      - 1 keeps records in the FIFO as a fail log, 0 feeds them to
-       redundancy analysis. Reads 1 and ignores writes when ``BIRA_EN`` is 0
-       or the analysis engine is not built.
+       redundancy analysis. Reads 1 and ignores writes when ``BIRA_EN`` is 0.
+   * - 3:1
+     - ``select``
+     - 0
+     - Memory slot whose analysis solution the status segment shows. Reads 0
+       and ignores writes when ``BIRA_EN`` is 0.
 
 Fault FIFO status segment
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -872,7 +877,17 @@ Fault FIFO status segment
    * - 56:33
      - ``result``
      - Per slot ``s``, bits ``35+3s:33+3s``: ``{changed, status[1:0]}`` of
-       redundancy analysis. 0 in log-only operation.
+       redundancy analysis.
+   * - 57
+     - ``analysis_busy``
+     - Analysis of the controller's run is still going on (below).
+   * - 95:58
+     - ``solution``
+     - The analysis solution of slot ``select``, in repair value format.
+       Valid while ``analysis_busy`` is 0.
+
+With ``BIRA_EN`` = 0 every slot's result reads ``3'b011`` (not tested),
+``analysis_busy`` reads 0 and ``solution`` reads 0.
 
 Collar configuration segment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -997,6 +1012,28 @@ memory with ``R`` row bits and ``I`` I/O bits is:
    * - 4+2R+I-1:4+2R
      - I/O replaced by spare I/O 0
    * - 4+2R+2I-1:4+2R+I
+     - I/O replaced by spare I/O 1
+
+The analysis results and the engine's testbench use the same fields at fixed
+widths, which we call the repair value format (38 bits). Fields above a
+memory's own row and I/O widths are 0.
+
+.. list-table:: Repair value format
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0, 1
+     - spare row 0 and 1 enables
+   * - 2, 3
+     - spare I/O 0 and 1 enables
+   * - 14:4
+     - row replaced by spare row 0
+   * - 25:15
+     - row replaced by spare row 1
+   * - 31:26
+     - I/O replaced by spare I/O 0
+   * - 37:32
      - I/O replaced by spare I/O 1
 
 The shadow register drives the memory's repair ports directly. Shifting the
@@ -1220,7 +1257,9 @@ and an enabled spare I/O ``s`` takes bit ``o_mem_io[s]`` of every word. Spare
 row 0 wins if both name the same row. Spare rows share the bit lines and sense
 amplifiers of the main array, so a fault in an I/O's column circuits also
 affects spare rows. Likewise spare I/O 0 wins if both spare I/Os name the
-same I/O.
+same I/O. A spare row has its own cells for the spare I/Os, so the bit of a
+replaced I/O in a replaced row comes from the cell where the spare row meets
+the spare I/O.
 
 System port and ready
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1324,30 +1363,71 @@ fail-log registers. A full FIFO pauses the March until a record is popped.
 Redundancy analysis
 ~~~~~~~~~~~~~~~~~~~
 
-With analysis on, the engine takes one record per cycle. For each memory it
-keeps six candidate repairs, one per order in which two spare rows (R) and two
-spare I/Os (C) are taken: RRCC, RCRC, RCCR, CRRC, CRCR, CCRR.
+With ``log_only`` 0, each controller's engine removes one record per cycle
+from the head of its FIFO, whenever one is there. For each memory slot it keeps
+six candidate repairs, one per order in which two spare rows (R) and two spare
+I/Os (C) are taken. We number them 0 to 5: RRCC, RCRC, RCCR, CRRC, CRCR, CCRR.
 
-- At the start of a memory's test, its current shadow register is taken as
-  already allocated in every candidate.
-- A record with more failing I/Os than free spare I/Os can cover, or a row
-  seen with more than two distinct failing I/Os, forces its row. An I/O seen
-  failing in more than two distinct rows forces its I/O.
-- A fault in a row that a spare row replaces forces its failing I/Os. A fault
-  in an I/O that a spare I/O replaces forces its row. A fault that lies in a
-  replaced row and a replaced I/O at once cannot be repaired.
-- Otherwise each uncovered fault takes the candidate's next spare in its order.
-- A candidate that cannot take a forced line or runs out of spares is
-  dropped.
+**Start of a test.** When a run starts with ``log_only`` 0, every slot whose
+collar is enabled starts a test. Its status becomes 0 (clean) and its changed
+flag 0, and every candidate is alive and holds the memory's current shadow
+value. The rows and I/Os of that value are the memory's *replaced* lines for
+the whole test. Slots whose collar is not enabled keep their results. A run in
+log-only operation starts no test.
 
-After the memory's last operation and a drained FIFO, the result is the
-surviving candidate with the fewest spares (ties go to the order above), or
-unrepairable when none survives. Per memory it is a status (0 clean, 1
-repaired, 2 unrepairable, 3 not tested), the solution in shadow format, and a
-changed flag, set when the solution adds lines to the current shadow value. A
-spare is never assigned twice, and no reported repair leaves a seen fault
-uncovered. The engine must repair at least 98 % of the fault maps that an
-exhaustive allocator finds repairable.
+**Spares.** A candidate takes a free spare row for a row, or a free spare I/O
+for an I/O, always the lower-numbered free one. Lines that a candidate takes
+during the test are its *new* lines. The candidate's order is a string of four
+letters. Each spare in use, replaced or new, consumes the first unconsumed
+letter of its kind, so the unconsumed letters are exactly the free spares. The
+candidate's *next spare* is the kind of its first unconsumed letter.
+
+**Records.** A record names row ``r`` and its failing I/Os: ``first_io`` and
+``last_io`` (one I/O when they are equal), or more than two I/Os, not named,
+when ``more`` is 1. Each alive candidate applies the first rule that matches:
+
+1. ``r`` is a replaced row, so the fault lies in a spare row. If ``more`` is 1
+   or a failing I/O is a replaced I/O, the candidate is dropped. Otherwise each
+   failing I/O that is not a new I/O of the candidate takes a free spare I/O,
+   and the candidate is dropped if there are not enough.
+2. ``r`` is a new row of the candidate. Nothing changes.
+3. A failing I/O is a replaced I/O, or ``more`` is 1, or the failing I/Os
+   that are not new I/Os of the candidate outnumber its free spare I/Os. The
+   row is forced: the candidate takes a free spare row for ``r``, or is dropped
+   if none is free.
+4. Otherwise each failing I/O that is not a new I/O of the candidate,
+   ``first_io`` before ``last_io``, takes the candidate's next spare: a spare
+   row for ``r``, after which the rest of the record is covered, or a spare
+   I/O for that I/O. The candidate is dropped if no spare is free.
+
+Must-repair follows from these rules in both directions. A record with more
+failing I/Os than the free spare I/Os can cover forces its row (rule 3). By
+the third distinct failing I/O of one row, the candidate has spent both spare
+I/Os on the first two unless it took the row, so the row is forced. By the
+third distinct row of one failing I/O, it has spent both spare rows unless it
+took the I/O, so the I/O is the only spare left. A stuck I/O seen in a
+replaced row thus takes a free spare I/O (rule 1) and is not flagged. Only a
+fault in a replaced row and a replaced I/O at once, or a record with ``more``
+in a replaced row, makes a candidate unrepairable by itself.
+
+**Results.** Per slot the engine keeps a status (0 clean, 1 repaired, 2
+unrepairable, 3 not tested, which is also the value after ``i_rst_n``), a
+changed flag and a solution. After each record of a test the status is 1 and
+the changed flag 1 if a candidate is alive, and the status is 2 and the changed
+flag 0 otherwise. The solution is the alive candidate with the fewest spares in
+use, the lower number winning a tie, as its repair value (replaced and new
+lines). It is the starting shadow value with status 0, and 0 with status 2 or
+3. A spare is never assigned twice, and no reported repair leaves a seen fault
+uncovered. Apply clears the changed flag of each slot whose solution it puts
+into the shadow register, so a second Apply never marks the repair again.
+
+``analysis_busy`` is 1 while the controller is busy, a record is in its FIFO
+or a record is in the engine, in a run with ``log_only`` 0. The results of the
+run are final in the first cycle in which it is 0. In log-only operation it is
+0.
+
+The engine must repair at least 98 % of the fault maps that an exhaustive
+allocator finds repairable.
 
 Fuse
 ----
@@ -1408,6 +1488,13 @@ loaded, and the hold on the memories is released in every case. ``fuse_used``
 is the position where parsing ended. ``i_rst_n`` during the load restarts it,
 and ``i_trst_n`` has no effect on it.
 
+We count the load from the first cycle in which ``i_rst_n`` is high (cycle 0).
+``load_busy`` is 1 from cycle 0 until the load ends, when ``load_done`` rises
+and stays 1 until the next reset. ``o_mem_ready`` of an idle memory rises by
+cycle 2,000 at the latest, whatever the fuse holds and with OTP read latencies
+up to 8 cycles. A system request in the first cycle with ``o_mem_ready`` high
+is taken.
+
 Apply
 ~~~~~
 
@@ -1415,7 +1502,9 @@ Apply rotates the chain once and replaces each memory's shadow value with its
 analysis solution where the memory's changed flag is set (a soft repair). For
 each such memory it sets the memory's ``unfused`` bit and clears its changed
 flag, so a second Apply never marks a fused repair again. Apply is refused while
-any March runs, the chain SIB is open, the load runs or Program runs.
+any March runs or any ``analysis_busy`` is 1, the chain SIB is open, the load
+runs or Program runs. A refused Apply changes nothing. With ``BIRA_EN`` = 0 no
+changed flag is ever set, so Apply changes no repair.
 
 Program
 ~~~~~~~
@@ -1450,6 +1539,19 @@ On success the ``unfused`` bits clear.
      - refused, a March, Apply, load or open chain SIB is in progress
 
 Program with no ``unfused`` bit set ends at once without error.
+
+A refused Program writes nothing and ends at once with its error code. When
+a Program ends, ``program_done`` rises and ``program_error`` takes its code;
+both hold until the next Program request. ``program_busy`` is 1 from the
+request until the end. After a successful Program, ``fuse_used`` is the new end
+of the list. After a read-back mismatch, ``fuse_used`` and the ``unfused`` bits
+keep their values; a later Program covers the failed bits with skip records,
+because six ones written over any bits make a skip record.
+
+Apply and Program are requested by the loader status segment's command bits
+or by ``FUSE_CMD`` over APB. A Program from the setup network also needs
+``program_enable`` (error 4 otherwise); one from APB needs the key in
+``FUSE_CMD`` instead. Requests from both in one cycle count once.
 
 OTP timing
 ~~~~~~~~~~
@@ -1509,14 +1611,32 @@ Commands
   when available, with gaps otherwise.
 - A SCAN after a PLAY starts only after the last PLAY word has left the return
   register, ``latency`` cycles after it entered the input register.
-- **WAIT_DONE** waits until every selected controller is not busy and has
-  ``done`` set, or the timeout expires.
+- **WAIT** waits the given number of cycles (0 allowed).
+- **WAIT_DONE** waits until every selected controller is not busy, has
+  ``done`` set and has ``analysis_busy`` 0. The run ends with error 4 when the
+  condition has not held by the end of ``timeout`` cycles. A mask of 0 ends the
+  wait at once.
+- An opcode from 5 to 15, a SCAN with ``n`` = 0 and a PLAY with ``m`` = 0 are
+  unknown commands.
+
+The sequencer owns the setup network from the start of a run to its end,
+unless the TAP owns it. Ownership changes close every SIB, so a run starts
+from the closed network, and SIBs that it opened close when it ends. During a
+PLAY the pin-bus enable is 0, so the input register takes the sequencer's
+words.
 
 Reads use INCR bursts of 4-byte beats, at most 16 beats, never crossing a
 4 KB boundary, with up to two bursts outstanding and ID 0. With read latency
 up to 16 cycles the sequencer keeps PLAY at one word per cycle. Writes use
 INCR bursts with all strobes set and ID 0, and every write response is
-checked.
+checked. Every burst has ``size`` 2 (4 bytes), ``burst`` INCR, ``cache``
+``4'b0010`` and ``prot`` ``3'b000``.
+
+The sequencer may fetch ahead past the END command, by at most 128 bytes and
+never across a 4 KB boundary that the program itself does not cross. An error
+response on a word that the run uses (a command header or its payload before
+END) ends the run with error 1, and one on a word fetched ahead and never used
+is ignored.
 
 Result block
 ~~~~~~~~~~~~
@@ -1553,9 +1673,23 @@ Result block
    * - 6
      - start refused (locked or not built)
 
+Recorded words go to result address + 8 + 4k, in order. Words 0 and 1 are
+written after every recorded word has its response. When the response of the
+header arrives, ``busy`` falls, ``done`` rises, ``error`` takes the code and
+``ist_done`` is set, in one cycle.
+
 On an abort the outstanding AXI transactions complete before the result
-block is written. A write error is reported in ``IST_STATUS`` and the
-interrupt, since the result block itself may be lost.
+block is written. A write error ends the run with error 2, and the header is
+still written; the error is reported in ``IST_STATUS`` and the interrupt,
+since the result block itself may be lost.
+
+A start while the TAP owns the network, or while ``lock`` is 1, ends at once
+with error 5 or 6: the sequencer writes words 0 and 1 (word 1 being the program
+address) and sets ``ist_done``. With ``IST_EN`` = 0, a start sets ``done``,
+error 6 and ``ist_done`` without any AXI transfer. When the TAP takes the
+network during a run, the sequencer issues no further scan operation or bus
+word from the next cycle on, and the run ends with error 5. Word 1 then holds
+the address of the command that was running.
 
 APB registers
 -------------
@@ -1618,7 +1752,8 @@ gives this map to software.
    * - ``0x030 + 4c``
      - ``BIST_STATUS[c]``
      - RO
-     - 0 ``busy``, 1 ``done``, 9:2 ``fail``, 10 ``refused``
+     - 0 ``busy``, 1 ``done``, 9:2 ``fail``, 10 ``refused``,
+       11 ``analysis_busy``
    * - ``0x040``
      - ``NODE_STATUS``
      - RO
@@ -1636,8 +1771,14 @@ gives this map to software.
      - WO
      - 0 ``pop``, removes the head record if there is one
 
-``bist_done`` is set when any controller's run ends, and ``fuse_done`` when
-the load, Apply or Program ends. ``IST_CTRL.start`` while busy is ignored, and
+``bist_done`` is set in the cycle after a controller's ``busy`` and
+``analysis_busy`` are both 0 for the first time after a run, so its results are
+final. ``fuse_done`` is set when the load, Apply or Program ends, refused ones
+included. A write of 1 to an ``IRQ_STATUS`` bit clears it unless the hardware
+sets it in the same cycle. ``REPAIR_STATUS`` reads the analysis result of the
+memory's slot, status 3 with ``BIRA_EN`` = 0. Writes to read-only registers are
+ignored and reads of write-only registers return 0, without error.
+``i_apb_pstrb`` and ``i_apb_pprot`` are ignored. ``IST_CTRL.start`` while busy is ignored, and
 while locked, not built or while the TAP owns the network it ends the run at
 once with error 6 or 5.
 
@@ -1679,3 +1820,85 @@ Contention
      - The sequence ends with error 5 and the input register takes the pins.
    * - ``i_trst_n`` during the fuse load
      - No effect on the load.
+   * - March start while the controller's ``analysis_busy`` is 1
+     - Refused, ``refused`` set.
+   * - Apply while any ``analysis_busy`` is 1
+     - Refused, nothing changes.
+   * - Apply or Program requested over APB and the setup network in one cycle
+     - One Apply or one Program runs.
+   * - Record of a memory slot that is being written by the engine
+     - Taken in the next cycle, against the updated candidates.
+
+Analysis engine unit
+--------------------
+
+The analysis engine (``shk_bira_engine``) has a testbench of its own, so its
+ports are given here. It runs the rules of the redundancy analysis for the
+eight slots of one controller and knows nothing of memory sizes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``i_rst_n``
+     - in
+     - 1
+     - Clock and synchronous reset. After reset every status is 3.
+   * - ``i_start``
+     - in
+     - 1
+     - A test starts, for one cycle, with no record in the engine and none
+       offered.
+   * - ``i_start_slots``
+     - in
+     - 8
+     - Slots that start a test with ``i_start``.
+   * - ``i_shadow``
+     - in
+     - 8 x 38
+     - Each slot's current shadow value in repair value format, sampled with
+       ``i_start``.
+   * - ``i_record``
+     - in
+     - 27
+     - Fault record, slot in bits 26:24.
+   * - ``i_record_valid``
+     - in
+     - 1
+     - A record is offered. It is taken at the end of a cycle in which
+       ``o_record_ready`` is also high.
+   * - ``o_record_ready``
+     - out
+     - 1
+     - High in every cycle outside reset. Records of one slot may come in
+       consecutive cycles.
+   * - ``o_busy``
+     - out
+     - 1
+     - A taken record is not yet in the results.
+   * - ``o_status``
+     - out
+     - 8 x 2
+     - Status per slot, final for every taken record once ``o_busy`` is 0.
+   * - ``o_changed``
+     - out
+     - 8
+     - Changed flag per slot.
+   * - ``i_clear_changed``
+     - in
+     - 8
+     - Clears the changed flags of the slots set, for one cycle.
+   * - ``i_solution_slot``
+     - in
+     - 3
+     - Slot whose solution ``o_solution`` shows.
+   * - ``o_solution``
+     - out
+     - 38
+     - Solution of ``i_solution_slot`` in repair value format. It is valid in
+       the second cycle after ``i_solution_slot`` is set, while ``o_busy`` is
+       0 and no record is offered in the cycles between.
+

@@ -14,6 +14,9 @@ shk_mbc_encode.sv
 shk_mbc.sv
 shk_col.sv
 shk_bira_fifo.sv
+shk_bira_engine.sv
 shk_bira.sv
 shk_rep.sv
+shk_ist.sv
+shk_regs.sv
 shk_top.sv

@@ -1,10 +1,8 @@
-// Fault FIFO and fail log of one March controller.
+// Fault FIFO, fail log and redundancy analysis of one March controller.
 module shk_bira
   import shk_pkg::*;
 #(
-  // verilator lint_off UNUSEDPARAM
-  parameter bit BIRA_EN = 1'b1,  // the analysis engine is not built, so every build logs only
-  // verilator lint_on UNUSEDPARAM
+  parameter bit BIRA_EN = 1'b1,
   parameter int unsigned FIFO_DEPTH = 8
 ) (
   input  logic clk,
@@ -24,6 +22,23 @@ module shk_bira
   input  logic i_record_valid,
   output logic o_record_ready,
 
+  // run of the controller
+  input  logic i_run_start,  // accepted start, one cycle
+  input  logic [MEMS_PER_CTRL-1:0] i_slot_enable,  // collar enables at the start
+  input  logic i_ctrl_busy,
+  input  repair_t [MEMS_PER_CTRL-1:0] i_shadow,  // current shadow registers
+
+  // results
+  output logic [MEMS_PER_CTRL-1:0][1:0] o_result_status,
+  output logic [MEMS_PER_CTRL-1:0] o_result_changed,
+  output logic o_analysis_busy,
+
+  // fuse manager, Apply
+  input  logic i_apply_active,  // the fuse manager reads solutions
+  input  logic [SLOT_W-1:0] i_apply_slot,
+  output repair_t o_solution,  // of i_apply_slot while i_apply_active
+  input  logic [MEMS_PER_CTRL-1:0] i_clear_changed,
+
   // fail log
   input  logic i_pop,
   output record_t o_head,
@@ -33,7 +48,6 @@ module shk_bira
 
   // status fields
   localparam int unsigned ST_POP = 0;
-  localparam int unsigned RESULT_W = 3 * MEMS_PER_CTRL;
   localparam logic [BIRA_STATUS_W-1:0] STATUS_CMD_MASK = BIRA_STATUS_W'(1) << ST_POP;
 
   logic [BIRA_STATUS_W-1:0] status_value;
@@ -41,12 +55,14 @@ module shk_bira
   logic status_captured;
   logic captured_valid_r;  // head valid at the last capture
   logic scan_pop;
+  logic [BIRA_CFG_W-1:0] cfg_value;
+  logic [MEMS_PER_CTRL-1:0][2:0] result;
 
   // CONFIGURATION SEGMENT
   shk_cfg_seg #(
     .WIDTH(BIRA_CFG_W),
-    .RESET(1'b1),
-    .RO_MASK(1'b1)
+    .RESET(BIRA_CFG_W'(1)),
+    .RO_MASK({BIRA_CFG_W{1'b1}})
   ) u_cfg_seg (
     .clk(clk),
     .i_rst_n(i_rst_n),
@@ -54,15 +70,29 @@ module shk_bira
     .i_sel(i_cfg_sel),
     .i_si(i_cfg_si),
     .o_so(o_cfg_so),
-    .i_ro_value(1'b1),
+    .i_ro_value(BIRA_CFG_W'(1)),
+    .o_value(cfg_value),
     /* verilator lint_off PINCONNECTEMPTY */
-    .o_value(),
     .o_written()
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // ANALYSIS (engine not built yet: every slot reads not tested)
+  assign o_result_status = {MEMS_PER_CTRL{REPAIR_UNTESTED}};
+  assign o_result_changed = '0;
+  assign o_analysis_busy = 1'b0;
+  assign o_solution = '0;
+
+  logic unused_analysis;
+  assign unused_analysis = ^{cfg_value, i_run_start, i_slot_enable, i_ctrl_busy, i_shadow,
+                             i_apply_active, i_apply_slot, i_clear_changed};
+
   // STATUS SEGMENT
-  assign status_value = {RESULT_W'(0), o_head, o_count, o_head_valid, 1'b0};
+  for (genvar s = 0; s < MEMS_PER_CTRL; s++) begin : g_result
+    assign result[s] = {o_result_changed[s], o_result_status[s]};
+  end
+
+  assign status_value = {o_solution, o_analysis_busy, result, o_head, o_count, o_head_valid, 1'b0};
 
   shk_cfg_status #(
     .WIDTH(BIRA_STATUS_W),
@@ -107,5 +137,10 @@ module shk_bira
   // ASSERTIONS
   a_push_with_room : assert property (@(posedge clk) disable iff (!i_rst_n)
     i_record_valid |-> o_record_ready);
+
+  if (!BIRA_EN) begin : g_log_only
+    a_untested : assert property (@(posedge clk) disable iff (!i_rst_n)
+      o_result_status == {MEMS_PER_CTRL{REPAIR_UNTESTED}});
+  end
 
 endmodule

@@ -37,8 +37,11 @@ module shk_mbc
 
   // run control
   input  logic i_start_block,
+  output logic o_run_start,  // accepted start, one cycle
   output logic o_busy,
-  output logic o_done
+  output logic o_done,
+  output logic [MEMS_PER_CTRL-1:0] o_fail,
+  output logic o_refused
 );
 
   // GEOMETRY
@@ -435,6 +438,9 @@ module shk_mbc
 
   assign o_busy = busy_r;
   assign o_done = done_r;
+  assign o_fail = fail_r;
+  assign o_refused = refused_r;
+  assign o_run_start = (state_r == ST_IDLE) & start & ~i_start_block;
 
   // ASSERTIONS
   a_op_stable_on_hold : assert property (@(posedge clk) disable iff (!i_rst_n)

@@ -136,9 +136,10 @@ package shk_pkg;
   localparam int unsigned NODE_STATUS_W = 1 + 1 + 1 + 1 + COUNT_W + COUNT_W;
   localparam int unsigned CTRL_CFG_W = NUM_ELEMENTS * ELEMENT_W + 4 + 2 + 1 + MEM_ADDR_W;
   localparam int unsigned CTRL_STATUS_W = 1 + 1 + 1 + MEMS_PER_CTRL + GROUP_W + 1;
-  localparam int unsigned BIRA_CFG_W = 1;
+  localparam int unsigned BIRA_CFG_W = 1 + SLOT_W;
   localparam int unsigned RECORD_W = SLOT_W + ROW_W + IO_W + IO_W + 1;
-  localparam int unsigned BIRA_STATUS_W = 1 + 1 + 4 + RECORD_W + 3 * MEMS_PER_CTRL;
+  localparam int unsigned REPAIR_W = 4 + 2 * ROW_W + 2 * IO_W;
+  localparam int unsigned BIRA_STATUS_W = 1 + 1 + 4 + RECORD_W + 3 * MEMS_PER_CTRL + 1 + REPAIR_W;
   localparam int unsigned COL_CFG_W = 1 + GROUP_W + 1;
   localparam int unsigned COL_STATUS_W = 2;
   localparam int unsigned LOADER_CFG_W = 1;
@@ -183,6 +184,61 @@ package shk_pkg;
     logic [SLOT_W-1:0] slot;
     fault_t fault;
   } record_t;
+
+  // REDUNDANCY ANALYSIS
+  localparam int unsigned NUM_CANDIDATES = 6;
+
+  typedef enum logic [1:0] {
+    REPAIR_CLEAN = 2'd0,
+    REPAIR_REPAIRED = 2'd1,
+    REPAIR_UNREPAIRABLE = 2'd2,
+    REPAIR_UNTESTED = 2'd3
+  } repair_status_e;
+
+  // repair value format, the shadow register at the largest widths
+  typedef struct packed {
+    logic [1:0][IO_W-1:0] io;
+    logic [1:0][ROW_W-1:0] row;
+    logic [1:0] io_en;
+    logic [1:0] row_en;
+  } repair_t;
+
+  // FUSE MANAGER
+  localparam int unsigned FUSE_POS_W = 11;
+  localparam int unsigned PROGRAM_ERROR_W = 3;
+
+  typedef enum logic [PROGRAM_ERROR_W-1:0] {
+    PROG_OK = 3'd0,
+    PROG_LOAD_ERROR = 3'd1,
+    PROG_FUSE_FULL = 3'd2,
+    PROG_MISMATCH = 3'd3,
+    PROG_DISABLED = 3'd4,
+    PROG_BUSY = 3'd5
+  } program_error_e;
+
+  typedef struct packed {
+    logic [FUSE_POS_W-1:0] fuse_used;
+    logic [PROGRAM_ERROR_W-1:0] program_error;
+    logic program_done;
+    logic program_busy;
+    logic apply_busy;
+    logic load_error;
+    logic load_done;
+    logic load_busy;
+  } fuse_status_t;
+
+  // IN-SYSTEM SEQUENCER
+  localparam int unsigned IST_ERROR_W = 8;
+
+  typedef enum logic [IST_ERROR_W-1:0] {
+    IST_OK = 8'd0,
+    IST_READ_ERROR = 8'd1,
+    IST_WRITE_ERROR = 8'd2,
+    IST_UNKNOWN_COMMAND = 8'd3,
+    IST_TIMEOUT = 8'd4,
+    IST_PREEMPTED = 8'd5,
+    IST_REFUSED = 8'd6
+  } ist_error_e;
 
   // MEMORY TABLE
   typedef struct packed {

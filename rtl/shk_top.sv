@@ -162,6 +162,36 @@ module shk_top
   logic [NUM_CTRLS-1:0][3:0] log_count;
   logic chain_shift;
   logic [NUM_MEMS:0] chain_link;  // chain_link[m + 1] feeds collar m
+  logic [NUM_CTRLS-1:0] run_start;
+  logic [NUM_CTRLS-1:0][MEMS_PER_CTRL-1:0] ctrl_fail;
+  logic [NUM_CTRLS-1:0] ctrl_refused;
+  logic [NUM_CTRLS-1:0] start_block;
+  logic [NUM_CTRLS-1:0] log_pop;
+
+  // REPAIR AND ANALYSIS WIRING
+  repair_t [NUM_MEMS-1:0] shadow;
+  logic [NUM_MEMS-1:0][1:0] repair_status;
+  logic [NUM_MEMS-1:0] repair_changed;
+  logic [NUM_CTRLS-1:0] analysis_busy;
+  logic apply_active;
+  logic [SLOT_W-1:0] apply_slot;
+  repair_t [NUM_CTRLS-1:0] solution;
+  logic [NUM_MEMS-1:0] clear_changed;
+  fuse_status_t fuse_status;
+  logic [NUM_MEMS-1:0] unfused;
+  logic fuse_done_set;
+  logic fuse_apply;
+  logic fuse_program;
+
+  // SEQUENCER AND REGISTER WIRING
+  logic ist_start;
+  logic ist_lock;
+  logic [AXI_ADDR_W-1:0] ist_prog_addr;
+  logic [AXI_ADDR_W-1:0] ist_result_addr;
+  logic ist_busy;
+  logic ist_done;
+  logic [IST_ERROR_W-1:0] ist_error;
+  logic ist_done_set;
 
   // TAP
   shk_tap #(
@@ -287,10 +317,16 @@ module shk_top
       .o_record(record[c]),
       .o_record_valid(record_valid[c]),
       .i_record_ready(record_ready[c]),
-      .i_start_block(chain_busy),
+      .i_start_block(start_block[c]),
+      .o_run_start(run_start[c]),
       .o_busy(ctrl_busy[c]),
-      .o_done(ctrl_done[c])
+      .o_done(ctrl_done[c]),
+      .o_fail(ctrl_fail[c]),
+      .o_refused(ctrl_refused[c])
     );
+
+    // A start waits for the analysis of the last run to finish.
+    assign start_block[c] = chain_busy | analysis_busy[c];
 
     shk_bira #(
       .BIRA_EN(BIRA_EN),
@@ -308,7 +344,18 @@ module shk_top
       .i_record(record[c]),
       .i_record_valid(record_valid[c]),
       .o_record_ready(record_ready[c]),
-      .i_pop(1'b0),
+      .i_run_start(run_start[c]),
+      .i_slot_enable(col_enable[FIRST+:MEMS_PER_CTRL]),
+      .i_ctrl_busy(ctrl_busy[c]),
+      .i_shadow(shadow[FIRST+:MEMS_PER_CTRL]),
+      .o_result_status(repair_status[FIRST+:MEMS_PER_CTRL]),
+      .o_result_changed(repair_changed[FIRST+:MEMS_PER_CTRL]),
+      .o_analysis_busy(analysis_busy[c]),
+      .i_apply_active(apply_active),
+      .i_apply_slot(apply_slot),
+      .o_solution(solution[c]),
+      .i_clear_changed(clear_changed[FIRST+:MEMS_PER_CTRL]),
+      .i_pop(log_pop[c]),
       .o_head(log_head[c]),
       .o_head_valid(log_head_valid[c]),
       .o_count(log_count[c])
@@ -358,80 +405,205 @@ module shk_top
         .o_io_en(o_mem_io_en[M]),
         .o_io(o_mem_io[M])
       );
+
+      assign shadow[M] = '{
+          io: o_mem_io[M],
+          row: o_mem_row[M],
+          io_en: o_mem_io_en[M],
+          row_en: o_mem_row_en[M]
+      };
     end
   end
 
-  // REPAIR CHAIN
-  shk_rep u_rep (
+  // REPAIR CHAIN AND FUSE MANAGER
+  shk_rep #(
+    .MEM_TABLE(MEM_TABLE)
+  ) u_rep (
     .clk(clk),
     .i_rst_n(i_rst_n),
     .i_scan_ctl(scan_ctl),
+    .i_loader_cfg_sel(seg_sel[SEG_LOADER_CFG]),
+    .i_loader_cfg_si(seg_si[SEG_LOADER_CFG]),
+    .o_loader_cfg_so(seg_so[SEG_LOADER_CFG]),
+    .i_loader_status_sel(seg_sel[SEG_LOADER_STATUS]),
+    .i_loader_status_si(seg_si[SEG_LOADER_STATUS]),
+    .o_loader_status_so(seg_so[SEG_LOADER_STATUS]),
     .i_chain_sel(seg_sel[SEG_CHAIN]),
     .i_chain_si(seg_si[SEG_CHAIN]),
     .o_chain_so(seg_so[SEG_CHAIN]),
-    .i_loader_owns(loader_owns_chain),
     .o_chain_shift(chain_shift),
     .o_chain_si(chain_link[NUM_MEMS]),
     .i_chain_so(chain_link[0]),
-    .o_chain_busy(chain_busy)
+    .i_shadow(shadow),
+    .o_chain_busy(chain_busy),
+    .o_load_hold(load_hold),
+    .o_loader_owns(loader_owns_chain),
+    .i_ctrl_busy(ctrl_busy),
+    .i_analysis_busy(analysis_busy),
+    .i_changed(repair_changed),
+    .o_apply_active(apply_active),
+    .o_apply_slot(apply_slot),
+    .i_solution(solution),
+    .o_clear_changed(clear_changed),
+    .o_otp_req(o_otp_req),
+    .o_otp_we(o_otp_we),
+    .o_otp_addr(o_otp_addr),
+    .o_otp_wdata(o_otp_wdata),
+    .i_otp_ready(i_otp_ready),
+    .i_otp_rvalid(i_otp_rvalid),
+    .i_otp_rdata(i_otp_rdata),
+    .i_apb_apply(fuse_apply),
+    .i_apb_program(fuse_program),
+    .o_fuse_status(fuse_status),
+    .o_unfused(unfused),
+    .o_fuse_done(fuse_done_set)
   );
 
   // The chain SIB cannot open while the loader owns the chain or any March runs.
   assign chain_lock = loader_owns_chain | (|ctrl_busy);
 
-  // UNBUILT UNITS
-  // The register block, sequencer and fuse manager are not built yet, so these
-  // inputs and status signals have no reader.
-  logic unused_inputs;
+  // IN-SYSTEM SEQUENCER
+  if (IST_EN) begin : g_ist
+    shk_ist u_ist (
+      .clk(clk),
+      .i_rst_n(i_rst_n),
+      .o_axi_arvalid(o_axi_arvalid),
+      .i_axi_arready(i_axi_arready),
+      .o_axi_arid(o_axi_arid),
+      .o_axi_araddr(o_axi_araddr),
+      .o_axi_arlen(o_axi_arlen),
+      .o_axi_arsize(o_axi_arsize),
+      .o_axi_arburst(o_axi_arburst),
+      .o_axi_arcache(o_axi_arcache),
+      .o_axi_arprot(o_axi_arprot),
+      .i_axi_rvalid(i_axi_rvalid),
+      .o_axi_rready(o_axi_rready),
+      .i_axi_rid(i_axi_rid),
+      .i_axi_rdata(i_axi_rdata),
+      .i_axi_rresp(i_axi_rresp),
+      .i_axi_rlast(i_axi_rlast),
+      .o_axi_awvalid(o_axi_awvalid),
+      .i_axi_awready(i_axi_awready),
+      .o_axi_awid(o_axi_awid),
+      .o_axi_awaddr(o_axi_awaddr),
+      .o_axi_awlen(o_axi_awlen),
+      .o_axi_awsize(o_axi_awsize),
+      .o_axi_awburst(o_axi_awburst),
+      .o_axi_awcache(o_axi_awcache),
+      .o_axi_awprot(o_axi_awprot),
+      .o_axi_wvalid(o_axi_wvalid),
+      .i_axi_wready(i_axi_wready),
+      .o_axi_wdata(o_axi_wdata),
+      .o_axi_wstrb(o_axi_wstrb),
+      .o_axi_wlast(o_axi_wlast),
+      .i_axi_bvalid(i_axi_bvalid),
+      .o_axi_bready(o_axi_bready),
+      .i_axi_bid(i_axi_bid),
+      .i_axi_bresp(i_axi_bresp),
+      .o_scan(ist_scan),
+      .i_scan_tdo(ist_scan_tdo),
+      .o_owner(ist_owner),
+      .i_tap_owner(tap_owner),
+      .o_bus(ist_bus),
+      .i_latency(latency),
+      .i_ctrl_busy(ctrl_busy),
+      .i_ctrl_done(ctrl_done),
+      .i_analysis_busy(analysis_busy),
+      .i_start(ist_start),
+      .i_lock(ist_lock),
+      .i_prog_addr(ist_prog_addr),
+      .i_result_addr(ist_result_addr),
+      .o_busy(ist_busy),
+      .o_done(ist_done),
+      .o_error(ist_error),
+      .o_done_set(ist_done_set)
+    );
+  end else begin : g_no_ist
+    // The register block answers a start itself in this build.
+    logic unused_ist;
 
-  assign unused_inputs = ^{i_otp_ready, i_otp_rvalid, i_otp_rdata, i_axi_arready, i_axi_rvalid,
-                           i_axi_rid, i_axi_rdata, i_axi_rresp, i_axi_rlast, i_axi_awready,
-                           i_axi_wready, i_axi_bvalid, i_axi_bid, i_axi_bresp, i_apb_psel,
-                           i_apb_penable, i_apb_pwrite, i_apb_paddr, i_apb_pwdata, i_apb_pstrb,
-                           i_apb_pprot, ist_scan_tdo, node_fail, node_overrun,
-                           node_framing_error, ctrl_done, log_head, log_head_valid, log_count};
+    assign unused_ist = ^{i_axi_arready, i_axi_rvalid, i_axi_rid, i_axi_rdata, i_axi_rresp,
+                          i_axi_rlast, i_axi_awready, i_axi_wready, i_axi_bvalid, i_axi_bid,
+                          i_axi_bresp, ist_scan_tdo, ist_start, ist_lock, ist_prog_addr,
+                          ist_result_addr};
+    assign ist_scan = '0;
+    assign ist_owner = 1'b0;
+    assign ist_bus = '0;
+    assign ist_busy = 1'b0;
+    assign ist_done = 1'b0;
+    assign ist_error = '0;
+    assign ist_done_set = 1'b0;
+    assign o_axi_arvalid = 1'b0;
+    assign o_axi_arid = '0;
+    assign o_axi_araddr = '0;
+    assign o_axi_arlen = '0;
+    assign o_axi_arsize = '0;
+    assign o_axi_arburst = '0;
+    assign o_axi_arcache = '0;
+    assign o_axi_arprot = '0;
+    assign o_axi_rready = 1'b0;
+    assign o_axi_awvalid = 1'b0;
+    assign o_axi_awid = '0;
+    assign o_axi_awaddr = '0;
+    assign o_axi_awlen = '0;
+    assign o_axi_awsize = '0;
+    assign o_axi_awburst = '0;
+    assign o_axi_awcache = '0;
+    assign o_axi_awprot = '0;
+    assign o_axi_wvalid = 1'b0;
+    assign o_axi_wdata = '0;
+    assign o_axi_wstrb = '0;
+    assign o_axi_wlast = 1'b0;
+    assign o_axi_bready = 1'b0;
+  end
 
-  // FUSE MANAGER (not built: no load, no loader segments)
-  assign loader_owns_chain = 1'b0;
-  assign load_hold = 1'b0;
-  assign seg_so[SEG_LOADER_CFG] = seg_si[SEG_LOADER_CFG];
-  assign seg_so[SEG_LOADER_STATUS] = seg_si[SEG_LOADER_STATUS];
-  assign o_otp_req = 1'b0;
-  assign o_otp_we = 1'b0;
-  assign o_otp_addr = '0;
-  assign o_otp_wdata = '0;
-
-  // IN-SYSTEM SEQUENCER (not built: AXI idle, never owns the network)
-  assign ist_scan = '0;
-  assign ist_owner = 1'b0;
-  assign ist_bus = '0;
-  assign o_axi_arvalid = 1'b0;
-  assign o_axi_arid = '0;
-  assign o_axi_araddr = '0;
-  assign o_axi_arlen = '0;
-  assign o_axi_arsize = '0;
-  assign o_axi_arburst = '0;
-  assign o_axi_arcache = '0;
-  assign o_axi_arprot = '0;
-  assign o_axi_rready = 1'b0;
-  assign o_axi_awvalid = 1'b0;
-  assign o_axi_awid = '0;
-  assign o_axi_awaddr = '0;
-  assign o_axi_awlen = '0;
-  assign o_axi_awsize = '0;
-  assign o_axi_awburst = '0;
-  assign o_axi_awcache = '0;
-  assign o_axi_awprot = '0;
-  assign o_axi_wvalid = 1'b0;
-  assign o_axi_wdata = '0;
-  assign o_axi_wstrb = '0;
-  assign o_axi_wlast = 1'b0;
-  assign o_axi_bready = 1'b0;
-
-  // REGISTERS (not built: every access outside reset completes with an error)
-  assign o_apb_prdata = '0;
-  assign o_apb_pready = i_rst_n;
-  assign o_apb_pslverr = 1'b1;
-  assign o_irq = 1'b0;
+  // REGISTERS
+  shk_regs #(
+    .IST_EN(IST_EN),
+    .BIRA_EN(BIRA_EN),
+    .COMPARE_EN(COMPARE_EN)
+  ) u_regs (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .i_apb_psel(i_apb_psel),
+    .i_apb_penable(i_apb_penable),
+    .i_apb_pwrite(i_apb_pwrite),
+    .i_apb_paddr(i_apb_paddr),
+    .i_apb_pwdata(i_apb_pwdata),
+    .i_apb_pstrb(i_apb_pstrb),
+    .i_apb_pprot(i_apb_pprot),
+    .o_apb_prdata(o_apb_prdata),
+    .o_apb_pready(o_apb_pready),
+    .o_apb_pslverr(o_apb_pslverr),
+    .o_irq(o_irq),
+    .i_latency(latency),
+    .o_ist_start(ist_start),
+    .o_ist_lock(ist_lock),
+    .o_ist_prog_addr(ist_prog_addr),
+    .o_ist_result_addr(ist_result_addr),
+    .i_ist_busy(ist_busy),
+    .i_ist_done(ist_done),
+    .i_ist_error(ist_error),
+    .i_ist_done_set(ist_done_set),
+    .i_ctrl_busy(ctrl_busy),
+    .i_ctrl_done(ctrl_done),
+    .i_ctrl_fail(ctrl_fail),
+    .i_ctrl_refused(ctrl_refused),
+    .i_analysis_busy(analysis_busy),
+    .i_fuse_status(fuse_status),
+    .i_unfused(unfused),
+    .i_fuse_done_set(fuse_done_set),
+    .o_fuse_apply(fuse_apply),
+    .o_fuse_program(fuse_program),
+    .i_node_fail(node_fail),
+    .i_node_overrun(node_overrun),
+    .i_node_framing(node_framing_error),
+    .i_repair_status(repair_status),
+    .i_repair_changed(repair_changed),
+    .i_log_head(log_head),
+    .i_log_head_valid(log_head_valid),
+    .i_log_count(log_count),
+    .o_log_pop(log_pop)
+  );
 
 endmodule

@@ -124,8 +124,8 @@ function automatic int seg_width(input int slot);
     SEG_NODE_STATUS: return 36;
     SEG_CTRL_CONFIG: return 277;
     SEG_CTRL_STATUS: return 15;
-    SEG_FIFO_CONFIG: return 1;
-    SEG_FIFO_STATUS: return 57;
+    SEG_FIFO_CONFIG: return 4;
+    SEG_FIFO_STATUS: return 96;
     SEG_COLLAR_CONFIG: return 5;
     SEG_COLLAR_STATUS: return 2;
     SEG_LOADER_CONFIG: return 1;
@@ -236,7 +236,7 @@ function automatic seg_value_t seg_expected(int slot);
       value[34] = COMPARE_EN;
     end
     SEG_NODE_CONFIG: if (!COMPARE_EN) value[1] = 1'b0;
-    SEG_FIFO_CONFIG: if (log_only_fixed()) value[0] = 1'b1;
+    SEG_FIFO_CONFIG: if (log_only_fixed()) value[3:0] = 4'b0001;
     SEG_COLLAR_CONFIG: if (spec_read_latency(seg_unit(slot)) == 1) value[4] = 1'b0;
     default: ;
   endcase

@@ -168,17 +168,24 @@ module shk_tb
     end
   end
 
+  // AXI MEMORY MODEL AND APB DRIVER
+
   // LIBRARIES AND ENVIRONMENTS
   `include "tb_util.svh"
   `include "tap_driver.svh"
   `include "setup_net.svh"
   `include "net_env.svh"
   `include "mem_env.svh"
+  `include "repair_env.svh"
+  `include "ist_env.svh"
 
   // TESTS
   `include "setup_tests.svh"
   `include "net_tests.svh"
   `include "mem_tests.svh"
+  `include "bira_tests.svh"
+  `include "fuse_tests.svh"
+  `include "ist_tests.svh"
 
   initial begin : main
     string name;
@@ -195,6 +202,9 @@ module shk_tb
     run_setup_test(name, found);
     if (!found) run_net_test(name, found);
     if (!found) run_mem_test(name, found);
+    if (!found) run_bira_test(name, found);
+    if (!found) run_fuse_test(name, found);
+    if (!found) run_ist_test(name, found);
     if (!found) tb_error($sformatf("unknown test '%s'", name));
 
     tb_finish();

@@ -37,7 +37,10 @@ function automatic void setup_fields(input int slot, output setup_field_t fields
       fields.push_back('{"fast_row", 262, 1});
       fields.push_back('{"xor_mask", 263, 14});
     end
-    SEG_FIFO_CONFIG:   fields.push_back('{"log_only", 0, 1});
+    SEG_FIFO_CONFIG: begin
+      fields.push_back('{"log_only", 0, 1});
+      fields.push_back('{"select", 1, 3});
+    end
     SEG_COLLAR_CONFIG: begin
       fields.push_back('{"enable", 0, 1});
       fields.push_back('{"group", 1, 3});
@@ -243,7 +246,7 @@ task automatic setup_readback_test();
     if (seg_is_config(s) && s != LOADER_CONFIG_SLOT && s != CHAIN_SLOT) slots.push_back(s);
   end
   net_open(slots);
-  setup_expect_length(NUM_SLOTS + 35 + 8 * 46 + 3 * (277 + 1 + 8 * 5), "every configuration open");
+  setup_expect_length(NUM_SLOTS + 35 + 8 * 46 + 3 * (277 + 4 + 8 * 5), "every configuration open");
 
   // three rounds: random, its complement and random again
   for (int round = 0; round < 3; round++) begin

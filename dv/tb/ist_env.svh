@@ -1,0 +1,1 @@
+// APB driver and sequencer program helpers.

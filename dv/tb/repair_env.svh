@@ -1,0 +1,1 @@
+// Fuse and repair helpers shared by the analysis and fuse-manager tests.
