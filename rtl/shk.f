@@ -16,6 +16,10 @@ shk_col.sv
 shk_bira_fifo.sv
 shk_bira_engine.sv
 shk_bira.sv
+shk_rep_walk.sv
+shk_rep_otp.sv
+shk_rep_parse.sv
+shk_rep_prog.sv
 shk_rep.sv
 shk_ist.sv
 shk_regs.sv

@@ -54,35 +54,532 @@ module shk_rep
   output logic o_fuse_done  // load, Apply or Program ended, one cycle
 );
 
-  // Fuse manager not built yet: no load, no loader segments.
-  assign o_loader_owns = 1'b0;
-  assign o_load_hold = 1'b0;
-  assign o_loader_cfg_so = i_loader_cfg_si;
-  assign o_loader_status_so = i_loader_status_si;
-  assign o_apply_active = 1'b0;
-  assign o_apply_slot = '0;
-  assign o_clear_changed = '0;
-  assign o_otp_req = 1'b0;
-  assign o_otp_we = 1'b0;
-  assign o_otp_addr = '0;
-  assign o_otp_wdata = '0;
-  assign o_fuse_status = '0;
-  assign o_unfused = '0;
-  assign o_fuse_done = 1'b0;
+  localparam int unsigned MEM_W = $clog2(NUM_MEMS);
+  localparam int unsigned FIELD_W = 3;
+  localparam int unsigned BIT_W = $clog2(ROW_W + 1);
+  localparam int unsigned WORD_BIT_W = $clog2(OTP_DATA_W);
+  localparam int unsigned TABLE_POS_W = FUSE_POS_W - 1;
+  localparam int unsigned PARSE_STEP = 4;
+  localparam int unsigned RECORD_HEAD = 6;  // start bit and index ahead of the enables
+  localparam int unsigned SETTLE_CYCLES = 8;  // longest OTP read latency
+  localparam int unsigned SOLUTION_WAIT = 2;
+  localparam logic [LOADER_STATUS_W-1:0] STATUS_COMMANDS = LOADER_STATUS_W'(2'b11);
+
+  typedef enum logic [2:0] {
+    M_SETTLE,  // a read taken before the reset may still return
+    M_PARSE,  // load pass 1
+    M_CHAIN,  // load pass 2
+    M_IDLE,
+    M_APPLY,
+    M_PROGRAM
+  } mode_e;
+
+  mode_e mode_r;
+  logic [2:0] wait_r;
+  logic [FUSE_POS_W-1:0] ptr_r;
+  logic [FUSE_POS_W-1:0] ptr_nxt;
+  logic record_r;  // the memory in pass 2 has a record
+  logic [3:0] enables_r;
+  logic [FUSE_POS_W-1:0] fuse_used_r;
+  logic load_done_r;
+  logic load_error_r;
+  logic program_done_r;
+  program_error_e program_error_r;
+  logic [NUM_MEMS-1:0] unfused_r;
+  logic fuse_done_r;
+  logic fuse_done_set;
+
+  // newest good record of each memory
+  logic [NUM_MEMS-1:0] table_valid_r;
+  logic [NUM_MEMS-1:0][TABLE_POS_W-1:0] table_pos_r;
+
+  logic load_busy;
+  logic apply_busy;
+  logic program_busy;
+
+  // SEGMENTS
+  logic program_enable;
+  logic [LOADER_STATUS_W-1:0] status_value;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [LOADER_STATUS_W-1:0] status_command;  // command bits 1:0 only
+  // verilator lint_on UNUSEDSIGNAL
+
+  shk_cfg_seg #(
+    .WIDTH(LOADER_CFG_W),
+    .RESET('0),
+    .RO_MASK('0)
+  ) u_cfg_seg (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .i_scan_ctl(i_scan_ctl),
+    .i_sel(i_loader_cfg_sel),
+    .i_si(i_loader_cfg_si),
+    .o_so(o_loader_cfg_so),
+    .i_ro_value('0),
+    .o_value(program_enable),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .o_written()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  shk_cfg_status #(
+    .WIDTH(LOADER_STATUS_W),
+    .CMD_MASK(STATUS_COMMANDS)
+  ) u_status_seg (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .i_scan_ctl(i_scan_ctl),
+    .i_sel(i_loader_status_sel),
+    .i_si(i_loader_status_si),
+    .o_so(o_loader_status_so),
+    .i_value(status_value),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .o_captured(),
+    /* verilator lint_on PINCONNECTEMPTY */
+    .o_command(status_command)
+  );
+
+  // STATUS
+  assign load_busy = (mode_r == M_SETTLE) | (mode_r == M_PARSE) | (mode_r == M_CHAIN);
+  assign apply_busy = mode_r == M_APPLY;
+  assign program_busy = mode_r == M_PROGRAM;
+
+  assign o_fuse_status = '{
+      fuse_used: fuse_used_r,
+      program_error: program_error_r,
+      program_done: program_done_r,
+      program_busy: program_busy,
+      apply_busy: apply_busy,
+      load_error: load_error_r,
+      load_done: load_done_r,
+      load_busy: load_busy
+  };
+  assign status_value = {unfused_r, o_fuse_status, 2'b00};
+  assign o_unfused = unfused_r;
+  assign o_fuse_done = fuse_done_r;
+
+  // REQUESTS
+  // Both sources in one cycle make one request. A setup-network Program also needs
+  // program_enable, an APB one carries its own key.
+  logic apply_request;
+  logic program_request;
+  logic program_key;
+  logic apply_start;
+  logic apply_refused;
+  logic program_seen;
+  logic program_start;
+  program_error_e program_refusal;
+
+  assign apply_request = status_command[0] | i_apb_apply;
+  assign program_request = status_command[1] | i_apb_program;
+  assign program_key = i_apb_program | (status_command[1] & program_enable);
+
+  assign apply_start = apply_request & (mode_r == M_IDLE) & ~|i_ctrl_busy &
+      ~|i_analysis_busy & ~i_chain_sel;
+  assign apply_refused = apply_request & ~apply_start & ~apply_busy;
+
+  // A Program request while Program runs is ignored, so the running one keeps its status.
+  assign program_seen = program_request & ~program_busy;
+
+  always_comb begin
+    if (load_error_r) begin
+      program_refusal = PROG_LOAD_ERROR;
+    end else if (!program_key) begin
+      program_refusal = PROG_DISABLED;
+    end else if (mode_r != M_IDLE || |i_ctrl_busy || i_chain_sel || apply_start) begin
+      program_refusal = PROG_BUSY;
+    end else begin
+      program_refusal = PROG_OK;
+    end
+  end
+
+  assign program_start = program_seen & (program_refusal == PROG_OK) & |unfused_r;
+
+  // CHAIN WALKER
+  logic walk_clear;
+  logic walk_step;
+  logic [MEM_W-1:0] walk_mem;
+  logic [FIELD_W-1:0] walk_field;
+  logic [BIT_W-1:0] walk_bit;
+  logic walk_mem_first;
+  logic walk_mem_last;
+  logic walk_chain_last;
+
+  shk_rep_walk #(
+    .MEM_TABLE(MEM_TABLE)
+  ) u_walk (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .i_clear(walk_clear),
+    .i_step(walk_step),
+    .o_mem(walk_mem),
+    .o_field(walk_field),
+    .o_bit(walk_bit),
+    .o_mem_first(walk_mem_first),
+    .o_mem_last(walk_mem_last),
+    .o_chain_last(walk_chain_last)
+  );
+
+  // OTP PORT
+  logic otp_flush;
+  logic otp_fetch;
+  logic otp_need;
+  logic [OTP_ADDR_W-1:0] otp_addr;
+  logic word_valid;
+  logic [OTP_ADDR_W-1:0] word_addr;
+  logic [OTP_DATA_W-1:0] word;
+  logic prog_valid;
+  logic [OTP_ADDR_W-1:0] prog_addr;
+  logic [OTP_DATA_W-1:0] prog_data;
+  logic prog_done;
+  logic word_hit;
+  logic fuse_bit;
+
+  shk_rep_otp u_otp (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .i_flush(otp_flush),
+    .i_fetch(otp_fetch),
+    .i_need(otp_need),
+    .i_addr(otp_addr),
+    .o_word_valid(word_valid),
+    .o_word_addr(word_addr),
+    .o_word(word),
+    .i_prog_valid(prog_valid),
+    .i_prog_addr(prog_addr),
+    .i_prog_data(prog_data),
+    .o_prog_done(prog_done),
+    .o_otp_req(o_otp_req),
+    .o_otp_we(o_otp_we),
+    .o_otp_addr(o_otp_addr),
+    .o_otp_wdata(o_otp_wdata),
+    .i_otp_ready(i_otp_ready),
+    .i_otp_rvalid(i_otp_rvalid),
+    .i_otp_rdata(i_otp_rdata)
+  );
+
+  assign word_hit = word_valid & (word_addr == ptr_r[FUSE_POS_W-2:WORD_BIT_W]) &
+      ~ptr_r[FUSE_POS_W-1];
+  assign fuse_bit = word[ptr_r[WORD_BIT_W-1:0]];
+
+  // LOAD PASS 1
+  logic parse_take;
+  logic parse_finish;
+  logic parse_write;
+  logic [MEM_W-1:0] parse_write_mem;
+  logic [TABLE_POS_W-1:0] parse_write_pos;
+  logic parse_error;
+  logic [FUSE_POS_W-1:0] parse_used;
+
+  assign parse_take = (mode_r == M_PARSE) & word_hit;
+  assign parse_finish = (mode_r == M_PARSE) & ptr_r[FUSE_POS_W-1];
+
+  shk_rep_parse #(
+    .MEM_TABLE(MEM_TABLE)
+  ) u_parse (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(parse_take),
+    .i_bits(word[{ptr_r[WORD_BIT_W-1:2], 2'b00}+:PARSE_STEP]),
+    .i_pos(ptr_r),
+    .i_finish(parse_finish),
+    .o_write(parse_write),
+    .o_write_mem(parse_write_mem),
+    .o_write_pos(parse_write_pos),
+    .o_error(parse_error),
+    .o_used(parse_used)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!i_rst_n) begin
+      table_valid_r <= '0;
+    end else if (parse_write) begin
+      table_valid_r[parse_write_mem] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (parse_write) begin
+      table_pos_r[parse_write_mem] <= parse_write_pos;
+    end
+  end
+
+  // LOAD PASS 2
+  // Each memory takes its enables and enabled fields from its record, and zeros elsewhere.
+  logic [MEM_W-1:0] next_mem;
+  logic from_fuse;
+  logic load_step;
+  logic load_bit;
+  logic load_end;
+
+  assign next_mem = (mode_r == M_PARSE) ? '0 : walk_mem + 1'b1;
+  assign from_fuse = record_r & ((walk_field == '0) | enables_r[2'(walk_field - 1'b1)]);
+  assign load_step = (mode_r == M_CHAIN) & (~from_fuse | word_hit);
+  assign load_bit = from_fuse & fuse_bit;
+  assign load_end = load_step & walk_chain_last;
+
+  // APPLY
+  // The engine shows a slot's solution two cycles after the slot is set, so a memory that
+  // takes its solution waits that long at its first bit.
+  logic replace;
+  logic apply_step;
+  logic apply_bit;
+  logic apply_end;
+  repair_t solution;
+  logic [$clog2(REPAIR_W)-1:0] solution_index;
+
+  assign replace = i_changed[walk_mem];
+  assign apply_step = apply_busy & ~(replace & walk_mem_first & (wait_r != 3'(SOLUTION_WAIT)));
+  assign apply_end = apply_step & walk_chain_last;
+  assign solution = i_solution[walk_mem[MEM_W-1:SLOT_W]];
+  assign o_apply_active = apply_busy;
+  assign o_apply_slot = walk_mem[SLOT_W-1:0];
+
+  always_comb begin
+    unique case (walk_field)
+      3'd0: solution_index = $bits(solution_index)'(walk_bit);
+      3'd1: solution_index = $bits(solution_index)'(4 + walk_bit);
+      3'd2: solution_index = $bits(solution_index)'(4 + ROW_W + walk_bit);
+      3'd3: solution_index = $bits(solution_index)'(4 + 2 * ROW_W + walk_bit);
+      default: solution_index = $bits(solution_index)'(4 + 2 * ROW_W + IO_W + walk_bit);
+    endcase
+  end
+
+  assign apply_bit = replace ? solution[solution_index] : i_chain_so;
+
+  always_comb begin
+    o_clear_changed = '0;
+    if (apply_step && walk_mem_last && replace) begin
+      o_clear_changed[walk_mem] = 1'b1;
+    end
+  end
+
+  // PROGRAM
+  logic prog_walk_clear;
+  logic prog_walk_step;
+  logic prog_flush;
+  logic prog_fetch;
+  logic prog_need;
+  logic [OTP_ADDR_W-1:0] prog_read_addr;
+  logic prog_end;
+  program_error_e prog_error;
+  logic [FUSE_POS_W-1:0] prog_new_end;
+  // verilator lint_off UNUSEDSIGNAL
+  logic prog_busy;
+  // verilator lint_on UNUSEDSIGNAL
+
+  shk_rep_prog u_prog (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .i_start(program_start),
+    .i_fuse_used(fuse_used_r),
+    .i_unfused(unfused_r),
+    .o_walk_clear(prog_walk_clear),
+    .o_walk_step(prog_walk_step),
+    .i_mem(walk_mem),
+    .i_field(walk_field),
+    .i_enable_bit(walk_bit[1:0]),
+    .i_mem_last(walk_mem_last),
+    .i_chain_last(walk_chain_last),
+    .i_chain_bit(i_chain_so),
+    .o_flush(prog_flush),
+    .o_fetch(prog_fetch),
+    .o_need(prog_need),
+    .o_addr(prog_read_addr),
+    .i_word_valid(word_valid),
+    .i_word_addr(word_addr),
+    .i_word(word),
+    .o_prog_valid(prog_valid),
+    .o_prog_addr(prog_addr),
+    .o_prog_data(prog_data),
+    .i_prog_done(prog_done),
+    .o_busy(prog_busy),
+    .o_done(prog_end),
+    .o_error(prog_error),
+    .o_new_end(prog_new_end)
+  );
+
+  // WINDOW ADDRESS
+  always_comb begin
+    ptr_nxt = ptr_r;
+    otp_fetch = 1'b0;
+    otp_need = 1'b0;
+    otp_flush = prog_flush;
+    otp_addr = '0;
+    unique case (mode_r)
+      M_PARSE: begin
+        otp_fetch = 1'b1;
+        if (ptr_r[FUSE_POS_W-1]) begin
+          if (table_valid_r[0]) begin
+            ptr_nxt = FUSE_POS_W'(table_pos_r[0]) + FUSE_POS_W'(RECORD_HEAD);
+          end
+        end else if (parse_take) begin
+          ptr_nxt = ptr_r + FUSE_POS_W'(PARSE_STEP);
+        end
+      end
+      M_CHAIN: begin
+        otp_fetch = 1'b1;
+        if (load_step && walk_mem_last) begin
+          if (table_valid_r[next_mem]) begin
+            ptr_nxt = FUSE_POS_W'(table_pos_r[next_mem]) + FUSE_POS_W'(RECORD_HEAD);
+          end
+        end else if (load_step && from_fuse) begin
+          ptr_nxt = ptr_r + 1'b1;
+        end
+      end
+      default: ;
+    endcase
+    otp_need = otp_fetch & ~ptr_nxt[FUSE_POS_W-1];
+    otp_addr = ptr_nxt[FUSE_POS_W-2:WORD_BIT_W];
+    if (mode_r == M_PROGRAM) begin
+      otp_fetch = prog_fetch;
+      otp_need = prog_need;
+      otp_addr = prog_read_addr;
+    end
+  end
+
+  // CONTROL
+  always_ff @(posedge clk) begin
+    if (!i_rst_n) begin
+      mode_r <= M_SETTLE;
+      wait_r <= '0;
+      ptr_r <= '0;
+      record_r <= 1'b0;
+      enables_r <= '0;
+      fuse_used_r <= '0;
+      load_done_r <= 1'b0;
+      load_error_r <= 1'b0;
+      program_done_r <= 1'b0;
+      program_error_r <= PROG_OK;
+      unfused_r <= '0;
+      fuse_done_r <= 1'b0;
+    end else begin
+      ptr_r <= ptr_nxt;
+      fuse_done_r <= fuse_done_set;
+
+      unique case (mode_r)
+        M_SETTLE: begin
+          wait_r <= wait_r + 1'b1;
+          if (wait_r == 3'(SETTLE_CYCLES - 1)) begin
+            mode_r <= M_PARSE;
+            wait_r <= '0;
+          end
+        end
+
+        M_PARSE: begin
+          if (ptr_r[FUSE_POS_W-1]) begin
+            mode_r <= M_CHAIN;
+            record_r <= table_valid_r[0];
+          end
+        end
+
+        M_CHAIN: begin
+          if (load_step && from_fuse && walk_field == '0) begin
+            enables_r[walk_bit[1:0]] <= fuse_bit;
+          end
+          if (load_step && walk_mem_last) begin
+            record_r <= table_valid_r[next_mem];
+          end
+          if (load_end) begin
+            mode_r <= M_IDLE;
+            load_done_r <= 1'b1;
+            load_error_r <= parse_error;
+            fuse_used_r <= parse_used;
+          end
+        end
+
+        M_APPLY: begin
+          if (!apply_step) begin
+            wait_r <= wait_r + 1'b1;
+          end else if (walk_mem_last) begin
+            wait_r <= '0;
+            if (replace) begin
+              unfused_r[walk_mem] <= 1'b1;
+            end
+          end
+          if (apply_end) begin
+            mode_r <= M_IDLE;
+          end
+        end
+
+        M_PROGRAM: begin
+          if (prog_end) begin
+            mode_r <= M_IDLE;
+            program_done_r <= 1'b1;
+            program_error_r <= prog_error;
+            if (prog_error == PROG_OK) begin
+              fuse_used_r <= prog_new_end;
+              unfused_r <= '0;
+            end
+          end
+        end
+
+        default: ;
+      endcase
+
+      // new requests
+      if (apply_start) begin
+        mode_r <= M_APPLY;
+        wait_r <= '0;
+      end
+      if (program_seen) begin
+        program_done_r <= ~program_start;
+        program_error_r <= program_refusal;
+        if (program_start) begin
+          mode_r <= M_PROGRAM;
+        end
+      end
+    end
+  end
+
+  // Refused requests end at once and count as ended.
+  assign fuse_done_set = load_end | apply_end | prog_end | apply_refused |
+      (program_seen & ~program_start);
+
+  // CHAIN
+  assign walk_clear = parse_finish | apply_start | prog_walk_clear;
+  assign walk_step = load_step | apply_step | prog_walk_step;
+  assign o_loader_owns = (mode_r != M_IDLE) | apply_start | program_start;
+  assign o_load_hold = load_busy;
+  assign o_chain_busy = i_chain_sel | o_loader_owns;
+  assign o_chain_shift = (i_scan_ctl.shift & i_chain_sel & ~o_loader_owns) | walk_step;
+  assign o_chain_so = i_chain_so;
+
+  always_comb begin
+    unique case (mode_r)
+      M_CHAIN: o_chain_si = load_bit;
+      M_APPLY: o_chain_si = apply_bit;
+      M_PROGRAM: o_chain_si = i_chain_so;
+      default: o_chain_si = i_chain_si;
+    endcase
+  end
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_scan_ctl, MEM_TABLE, i_loader_cfg_sel, i_loader_status_sel, i_shadow, i_ctrl_busy,
-                           i_analysis_busy, i_changed, i_solution, i_otp_ready, i_otp_rvalid,
-                           i_otp_rdata, i_apb_apply, i_apb_program};
-
-  // CHAIN ACCESS
-  assign o_chain_shift = i_scan_ctl.shift & i_chain_sel & ~o_loader_owns;
-  assign o_chain_si = i_chain_si;
-  assign o_chain_so = i_chain_so;
-  assign o_chain_busy = i_chain_sel | o_loader_owns;
+  assign unused_inputs = ^i_shadow;
 
   // ASSERTIONS
   a_one_owner : assert property (@(posedge clk) disable iff (!i_rst_n)
     !(i_chain_sel && o_loader_owns));
+  a_one_operation : assert property (@(posedge clk) disable iff (!i_rst_n)
+    $onehot0({load_busy, apply_busy, program_busy}));
+  a_loader_shifts_owned : assert property (@(posedge clk) disable iff (!i_rst_n)
+    walk_step |-> o_loader_owns && !i_chain_sel);
+  a_shift_blocked : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_chain_shift |-> o_chain_busy);
+  a_blocked_before_shift : assert property (@(posedge clk) disable iff (!i_rst_n)
+    $rose(o_chain_busy) |-> !o_chain_shift);
+  a_held_during_load : assert property (@(posedge clk) disable iff (!i_rst_n)
+    load_busy |-> o_load_hold && o_chain_busy);
+  a_program_only_in_program : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_otp_req && o_otp_we |-> program_busy);
+  a_clear_only_in_apply : assert property (@(posedge clk) disable iff (!i_rst_n)
+    |o_clear_changed |-> apply_busy);
+  a_solution_settled : assert property (@(posedge clk) disable iff (!i_rst_n)
+    apply_step && replace |-> $past(apply_busy, 2) && o_apply_slot == $past(o_apply_slot) &&
+    o_apply_slot == $past(o_apply_slot, 2));
+  a_apply_idle_engines : assert property (@(posedge clk) disable iff (!i_rst_n)
+    apply_busy |-> !(|i_ctrl_busy) && !(|i_analysis_busy));
+  a_table_write_in_pass1 : assert property (@(posedge clk) disable iff (!i_rst_n)
+    parse_write |-> mode_r == M_PARSE);
 
 endmodule

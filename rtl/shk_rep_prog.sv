@@ -1,0 +1,453 @@
+// Fuse Program: end scan, skip records, record writes from the rotating chain, read-back.
+module shk_rep_prog
+  import shk_pkg::*;
+#(
+  localparam int unsigned MEM_W = $clog2(NUM_MEMS),
+  localparam int unsigned FIELD_W = 3
+) (
+  input  logic clk,
+  input  logic i_rst_n,
+  input  logic i_start,  // an accepted Program with at least one unfused memory
+  input  logic [FUSE_POS_W-1:0] i_fuse_used,
+  input  logic [NUM_MEMS-1:0] i_unfused,
+
+  // chain walker
+  output logic o_walk_clear,
+  output logic o_walk_step,
+  input  logic [MEM_W-1:0] i_mem,
+  input  logic [FIELD_W-1:0] i_field,
+  input  logic [1:0] i_enable_bit,  // bit within the enables field
+  input  logic i_mem_last,
+  input  logic i_chain_last,
+  input  logic i_chain_bit,  // chain output, fed back while the chain rotates
+
+  // OTP window and programming
+  output logic o_flush,
+  output logic o_fetch,
+  output logic o_need,
+  output logic [OTP_ADDR_W-1:0] o_addr,
+  input  logic i_word_valid,
+  input  logic [OTP_ADDR_W-1:0] i_word_addr,
+  input  logic [OTP_DATA_W-1:0] i_word,
+  output logic o_prog_valid,
+  output logic [OTP_ADDR_W-1:0] o_prog_addr,
+  output logic [OTP_DATA_W-1:0] o_prog_data,
+  input  logic i_prog_done,
+
+  // result
+  output logic o_busy,
+  output logic o_done,  // one cycle
+  output program_error_e o_error,  // with o_done
+  output logic [FUSE_POS_W-1:0] o_new_end
+);
+
+  localparam logic [FUSE_POS_W-1:0] FUSE_END = FUSE_POS_W'(FUSE_BITS);
+  localparam int unsigned WORD_BIT_W = $clog2(OTP_DATA_W);
+  localparam logic [WORD_BIT_W-1:0] WORD_LAST = '1;
+  localparam int unsigned SKIP_BITS = 6;
+  localparam logic [7:0] CRC_POLY = 8'h07;
+  localparam logic [7:0] CRC_INIT = 8'hFF;
+
+  typedef enum logic [2:0] {
+    PH_IDLE,
+    PH_SCAN,  // find the last set bit after the list end
+    PH_SIZE,  // count the new records
+    PH_SKIP,  // skip records, last word first
+    PH_WRITE,  // records, start bit last
+    PH_CHECK_SKIP,  // read back the skip records
+    PH_CHECK  // read back the records
+  } phase_e;
+
+  typedef enum logic [2:0] {
+    ENC_IDLE,
+    ENC_ENTRY,
+    ENC_HEAD,  // start bit and index
+    ENC_BODY,  // the memory's shadow bits pass
+    ENC_TAIL  // CRC
+  } encode_e;
+
+  typedef enum logic [1:0] {
+    FL_NONE,
+    FL_WORD,
+    FL_START
+  } flush_e;
+
+  phase_e phase_r;
+  phase_e phase_nxt;
+  logic [FUSE_POS_W-1:0] ptr_r;
+  logic [FUSE_POS_W-1:0] ptr_nxt;
+  logic [2:0] six_r;  // position in the skip record grid
+  logic [2:0] six_nxt;
+  logic [FUSE_POS_W-1:0] skip_end_r;
+  logic [FUSE_POS_W-1:0] skip_end_nxt;
+  logic [FUSE_POS_W-1:0] new_end_r;
+  logic [FUSE_POS_W-1:0] new_end_nxt;
+  logic full_r;
+  logic full_nxt;
+  logic mismatch_r;
+  logic mismatch_nxt;
+  logic [OTP_DATA_W-1:0] data_r;
+  logic [OTP_DATA_W-1:0] data_nxt;
+  flush_e flush_r;
+  flush_e flush_nxt;
+  logic [OTP_ADDR_W-1:0] flush_word_r;
+  logic [OTP_ADDR_W-1:0] flush_word_nxt;
+  logic start_pending_r;
+  logic start_pending_nxt;
+  logic [FUSE_POS_W-1:0] record_start_r;
+  logic [FUSE_POS_W-1:0] record_start_nxt;
+
+  encode_e encode_r;
+  encode_e encode_nxt;
+  logic [2:0] count_r;
+  logic [2:0] count_nxt;
+  logic [7:0] crc_r;
+  logic [7:0] crc_nxt;
+  logic [3:0] enables_r;
+  logic [3:0] enables_nxt;
+  logic chain_done_r;
+  logic chain_done_nxt;
+
+  logic bit_ready;
+  logic fuse_bit;
+  logic unfused;
+  logic want;
+  logic encode_bit;
+  logic hold;
+  logic miss;
+  logic go;
+  logic emit;
+  logic is_start;
+  logic record_end;
+  logic encode_done;
+  logic encode_start;
+  logic set_bit;
+  logic [WORD_BIT_W-1:0] set_index;
+  logic finish;
+  program_error_e finish_error;
+
+  function automatic logic [7:0] crc_step(input logic [7:0] crc, input logic data);
+    return {crc[6:0], 1'b0} ^ ((crc[7] ^ data) ? CRC_POLY : 8'h00);
+  endfunction
+
+  assign bit_ready = i_word_valid & (i_word_addr == ptr_r[FUSE_POS_W-2:WORD_BIT_W]) &
+      ~ptr_r[FUSE_POS_W-1];
+  assign fuse_bit = i_word[ptr_r[WORD_BIT_W-1:0]];
+
+  // RECORD ENCODER
+  // The chain rotates once. An unfused memory gets its start bit and index before its
+  // shadow bits and its CRC after them, with the chain paused. Disabled fields pass
+  // through the chain without being emitted.
+  assign unfused = i_unfused[i_mem];
+
+  always_comb begin
+    want = 1'b0;
+    encode_bit = 1'b0;
+    unique case (encode_r)
+      ENC_HEAD: begin
+        want = 1'b1;
+        encode_bit = (count_r == '0) ? 1'b1 : i_mem[count_r-1'b1];
+      end
+      ENC_BODY: begin
+        want = unfused & ((i_field == '0) | enables_r[2'(i_field-1'b1)]);
+        encode_bit = i_chain_bit;
+      end
+      ENC_TAIL: begin
+        want = 1'b1;
+        encode_bit = crc_r[7];
+      end
+      default: ;
+    endcase
+  end
+
+  assign hold = (phase_r == PH_WRITE) & (flush_r != FL_NONE);
+  assign miss = (phase_r == PH_CHECK) & ~bit_ready;
+  assign go = (encode_r != ENC_IDLE) & ~hold & ~(want & miss);
+  assign emit = go & want;
+  assign is_start = (encode_r == ENC_HEAD) & (count_r == '0);
+  assign record_end = emit & (encode_r == ENC_TAIL) & (count_r == 3'd7);
+  assign encode_done = go & (encode_r == ENC_ENTRY) & chain_done_r;
+  assign o_walk_step = go & (encode_r == ENC_BODY);
+
+  always_comb begin
+    encode_nxt = encode_r;
+    count_nxt = count_r;
+    crc_nxt = crc_r;
+    enables_nxt = enables_r;
+    chain_done_nxt = chain_done_r;
+    if (encode_start) begin
+      encode_nxt = ENC_ENTRY;
+      chain_done_nxt = 1'b0;
+    end else if (go) begin
+      unique case (encode_r)
+        ENC_ENTRY: begin
+          count_nxt = '0;
+          if (chain_done_r) begin
+            encode_nxt = ENC_IDLE;
+          end else if (unfused) begin
+            encode_nxt = ENC_HEAD;
+          end else begin
+            encode_nxt = ENC_BODY;
+          end
+        end
+        ENC_HEAD: begin
+          crc_nxt = crc_step((count_r == '0) ? CRC_INIT : crc_r, encode_bit);
+          count_nxt = count_r + 1'b1;
+          if (count_r == 3'(MEM_W)) begin
+            encode_nxt = ENC_BODY;
+          end
+        end
+        ENC_BODY: begin
+          if (want) begin
+            crc_nxt = crc_step(crc_r, encode_bit);
+          end
+          if (i_field == '0) begin
+            enables_nxt[i_enable_bit] = encode_bit;
+          end
+          if (i_mem_last) begin
+            chain_done_nxt = i_chain_last;
+            count_nxt = '0;
+            encode_nxt = unfused ? ENC_TAIL : ENC_ENTRY;
+          end
+        end
+        ENC_TAIL: begin
+          crc_nxt = {crc_r[6:0], 1'b0};
+          count_nxt = count_r + 1'b1;
+          if (count_r == 3'd7) begin
+            encode_nxt = ENC_ENTRY;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // SEQUENCE
+  always_comb begin
+    phase_nxt = phase_r;
+    ptr_nxt = ptr_r;
+    six_nxt = six_r;
+    skip_end_nxt = skip_end_r;
+    new_end_nxt = new_end_r;
+    full_nxt = full_r;
+    mismatch_nxt = mismatch_r;
+    flush_nxt = flush_r;
+    flush_word_nxt = flush_word_r;
+    start_pending_nxt = start_pending_r;
+    record_start_nxt = record_start_r;
+    encode_start = 1'b0;
+    set_bit = 1'b0;
+    set_index = ptr_r[WORD_BIT_W-1:0];
+    data_nxt = data_r;
+    finish = 1'b0;
+    finish_error = PROG_OK;
+    o_flush = 1'b0;
+    o_prog_valid = 1'b0;
+
+    // word programming, a word without set bits is passed over
+    if (flush_r != FL_NONE) begin
+      o_prog_valid = data_r != '0;
+      if (i_prog_done || data_r == '0) begin
+        data_nxt = '0;
+        flush_nxt = FL_NONE;
+        if (start_pending_r) begin
+          flush_nxt = FL_START;
+          flush_word_nxt = record_start_r[FUSE_POS_W-2:WORD_BIT_W];
+          start_pending_nxt = 1'b0;
+          set_bit = 1'b1;
+          set_index = record_start_r[WORD_BIT_W-1:0];
+        end
+      end
+    end
+
+    unique case (phase_r)
+      PH_IDLE: begin
+        if (i_start) begin
+          phase_nxt = PH_SCAN;
+          ptr_nxt = i_fuse_used;
+          skip_end_nxt = i_fuse_used;
+          six_nxt = '0;
+          full_nxt = 1'b0;
+          mismatch_nxt = 1'b0;
+          o_flush = 1'b1;
+        end
+      end
+
+      PH_SCAN: begin
+        if (ptr_r[FUSE_POS_W-1]) begin
+          phase_nxt = PH_SIZE;
+          encode_start = 1'b1;
+          ptr_nxt = skip_end_r;
+          full_nxt = skip_end_r > FUSE_END;
+        end else if (bit_ready) begin
+          // A set bit at or after the list end is covered up to the next skip boundary.
+          if (fuse_bit) begin
+            skip_end_nxt = ptr_r + FUSE_POS_W'(SKIP_BITS) - FUSE_POS_W'(six_r);
+          end
+          six_nxt = (six_r == 3'(SKIP_BITS - 1)) ? '0 : six_r + 1'b1;
+          ptr_nxt = ptr_r + 1'b1;
+        end
+      end
+
+      PH_SIZE: begin
+        if (emit) begin
+          if (ptr_r == FUSE_END) begin
+            full_nxt = 1'b1;
+          end else begin
+            ptr_nxt = ptr_r + 1'b1;
+          end
+        end
+        if (encode_done) begin
+          new_end_nxt = ptr_r;
+          if (full_r) begin
+            finish = 1'b1;
+            finish_error = PROG_FUSE_FULL;
+          end else if (skip_end_r != i_fuse_used) begin
+            phase_nxt = PH_SKIP;
+            ptr_nxt = {skip_end_r[FUSE_POS_W-1:WORD_BIT_W] - 1'b1, WORD_BIT_W'(0)};
+            if (skip_end_r[WORD_BIT_W-1:0] != '0) begin
+              ptr_nxt = {skip_end_r[FUSE_POS_W-1:WORD_BIT_W], WORD_BIT_W'(0)};
+            end
+          end else begin
+            phase_nxt = PH_WRITE;
+            encode_start = 1'b1;
+            ptr_nxt = skip_end_r;
+          end
+        end
+      end
+
+      PH_SKIP: begin
+        if (flush_r == FL_NONE && !start_pending_r) begin
+          set_bit = (ptr_r >= i_fuse_used) & (ptr_r < skip_end_r);
+          if (ptr_r[WORD_BIT_W-1:0] == WORD_LAST) begin
+            flush_nxt = FL_WORD;
+            flush_word_nxt = ptr_r[FUSE_POS_W-2:WORD_BIT_W];
+          end else begin
+            ptr_nxt = ptr_r + 1'b1;
+          end
+        end else if (flush_nxt == FL_NONE) begin
+          if (ptr_r[FUSE_POS_W-1:WORD_BIT_W] == i_fuse_used[FUSE_POS_W-1:WORD_BIT_W]) begin
+            phase_nxt = PH_WRITE;
+            encode_start = 1'b1;
+            ptr_nxt = skip_end_r;
+          end else begin
+            ptr_nxt = {ptr_r[FUSE_POS_W-1:WORD_BIT_W] - 1'b1, WORD_BIT_W'(0)};
+          end
+        end
+      end
+
+      PH_WRITE: begin
+        if (emit) begin
+          set_bit = encode_bit & ~is_start;
+          ptr_nxt = ptr_r + 1'b1;
+          if (is_start) begin
+            record_start_nxt = ptr_r;
+          end
+          if (record_end || ptr_r[WORD_BIT_W-1:0] == WORD_LAST) begin
+            flush_nxt = FL_WORD;
+            flush_word_nxt = ptr_r[FUSE_POS_W-2:WORD_BIT_W];
+            start_pending_nxt = record_end;
+          end
+        end
+        if (encode_done) begin
+          phase_nxt = PH_CHECK_SKIP;
+          o_flush = 1'b1;
+          ptr_nxt = i_fuse_used;
+        end
+      end
+
+      PH_CHECK_SKIP: begin
+        if (ptr_r == skip_end_r) begin
+          phase_nxt = PH_CHECK;
+          encode_start = 1'b1;
+        end else if (bit_ready) begin
+          mismatch_nxt = mismatch_r | ~fuse_bit;
+          ptr_nxt = ptr_r + 1'b1;
+        end
+      end
+
+      PH_CHECK: begin
+        if (emit) begin
+          mismatch_nxt = mismatch_nxt | (fuse_bit ^ encode_bit);
+          ptr_nxt = ptr_r + 1'b1;
+        end
+        if (encode_done) begin
+          finish = 1'b1;
+          finish_error = mismatch_r ? PROG_MISMATCH : PROG_OK;
+        end
+      end
+
+      default: ;
+    endcase
+
+    if (set_bit) begin
+      data_nxt[set_index] = 1'b1;
+    end
+    if (finish) begin
+      phase_nxt = PH_IDLE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!i_rst_n) begin
+      phase_r <= PH_IDLE;
+      ptr_r <= '0;
+      six_r <= '0;
+      skip_end_r <= '0;
+      new_end_r <= '0;
+      full_r <= 1'b0;
+      mismatch_r <= 1'b0;
+      data_r <= '0;
+      flush_r <= FL_NONE;
+      flush_word_r <= '0;
+      start_pending_r <= 1'b0;
+      record_start_r <= '0;
+      encode_r <= ENC_IDLE;
+      count_r <= '0;
+      crc_r <= CRC_INIT;
+      enables_r <= '0;
+      chain_done_r <= 1'b0;
+    end else begin
+      phase_r <= phase_nxt;
+      ptr_r <= ptr_nxt;
+      six_r <= six_nxt;
+      skip_end_r <= skip_end_nxt;
+      new_end_r <= new_end_nxt;
+      full_r <= full_nxt;
+      mismatch_r <= mismatch_nxt;
+      data_r <= data_nxt;
+      flush_r <= flush_nxt;
+      flush_word_r <= flush_word_nxt;
+      start_pending_r <= start_pending_nxt;
+      record_start_r <= record_start_nxt;
+      encode_r <= encode_nxt;
+      count_r <= count_nxt;
+      crc_r <= crc_nxt;
+      enables_r <= enables_nxt;
+      chain_done_r <= chain_done_nxt;
+    end
+  end
+
+  // OUTPUTS
+  assign o_walk_clear = encode_start;
+  assign o_fetch = (phase_r == PH_SCAN) | (phase_r == PH_CHECK_SKIP) | (phase_r == PH_CHECK);
+  assign o_need = o_fetch & ~ptr_nxt[FUSE_POS_W-1];
+  assign o_addr = ptr_nxt[FUSE_POS_W-2:WORD_BIT_W];
+  assign o_prog_addr = flush_word_r;
+  assign o_prog_data = data_r;
+  assign o_busy = phase_r != PH_IDLE;
+  assign o_done = finish;
+  assign o_error = finish_error;
+  assign o_new_end = new_end_r;
+
+  // ASSERTIONS
+  a_program_in_write : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_prog_valid |-> phase_r == PH_SKIP || phase_r == PH_WRITE);
+  a_no_read_while_writing : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_prog_valid |-> !o_fetch);
+  a_records_fit : assert property (@(posedge clk) disable iff (!i_rst_n)
+    phase_r == PH_WRITE && emit |-> ptr_r < FUSE_END);
+  a_start_bit_last : assert property (@(posedge clk) disable iff (!i_rst_n)
+    flush_r == FL_START |-> o_prog_data == (OTP_DATA_W'(1) << record_start_r[WORD_BIT_W-1:0]));
+
+endmodule
