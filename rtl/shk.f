@@ -14,6 +14,7 @@ shk_mbc_encode.sv
 shk_mbc.sv
 shk_col.sv
 shk_bira_fifo.sv
+shk_bira_candidate.sv
 shk_bira_engine.sv
 shk_bira.sv
 shk_rep_walk.sv

@@ -46,6 +46,12 @@ module shk_bira
   output logic [3:0] o_count
 );
 
+  // configuration fields
+  localparam int unsigned CFG_LOG_ONLY = 0;
+  localparam int unsigned CFG_SELECT = 1;
+  localparam logic [BIRA_CFG_W-1:0] CFG_RESET = BIRA_EN ? '0 : BIRA_CFG_W'(1) << CFG_LOG_ONLY;
+  localparam logic [BIRA_CFG_W-1:0] CFG_RO_MASK = BIRA_EN ? '0 : '1;
+
   // status fields
   localparam int unsigned ST_POP = 0;
   localparam logic [BIRA_STATUS_W-1:0] STATUS_CMD_MASK = BIRA_STATUS_W'(1) << ST_POP;
@@ -55,14 +61,21 @@ module shk_bira
   logic status_captured;
   logic captured_valid_r;  // head valid at the last capture
   logic scan_pop;
+  logic log_pop;
+  logic fifo_pop;
   logic [BIRA_CFG_W-1:0] cfg_value;
+  logic log_only;
+  logic [SLOT_W-1:0] select;
+  logic engine_valid;
+  logic engine_ready;
+  logic engine_busy;
   logic [MEMS_PER_CTRL-1:0][2:0] result;
 
   // CONFIGURATION SEGMENT
   shk_cfg_seg #(
     .WIDTH(BIRA_CFG_W),
-    .RESET(BIRA_CFG_W'(1)),
-    .RO_MASK({BIRA_CFG_W{1'b1}})
+    .RESET(CFG_RESET),
+    .RO_MASK(CFG_RO_MASK)
   ) u_cfg_seg (
     .clk(clk),
     .i_rst_n(i_rst_n),
@@ -70,22 +83,53 @@ module shk_bira
     .i_sel(i_cfg_sel),
     .i_si(i_cfg_si),
     .o_so(o_cfg_so),
-    .i_ro_value(BIRA_CFG_W'(1)),
+    .i_ro_value(CFG_RESET),
     .o_value(cfg_value),
     /* verilator lint_off PINCONNECTEMPTY */
     .o_written()
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // ANALYSIS (engine not built yet: every slot reads not tested)
-  assign o_result_status = {MEMS_PER_CTRL{REPAIR_UNTESTED}};
-  assign o_result_changed = '0;
-  assign o_analysis_busy = 1'b0;
-  assign o_solution = '0;
+  // Without the engine the shift register still moves while it is scanned, so the fields are
+  // forced here as well as at capture.
+  assign log_only = !BIRA_EN || cfg_value[CFG_LOG_ONLY];
+  assign select = BIRA_EN ? cfg_value[CFG_SELECT+:SLOT_W] : '0;
 
-  logic unused_analysis;
-  assign unused_analysis = ^{cfg_value, i_run_start, i_slot_enable, i_ctrl_busy, i_shadow,
-                             i_apply_active, i_apply_slot, i_clear_changed};
+  // ANALYSIS
+  // In analysis only the engine pops, so that a pop from the setup network or the registers
+  // can never remove a record before the engine has seen it.
+  assign engine_valid = !log_only && o_head_valid;
+
+  if (BIRA_EN) begin : g_engine
+    shk_bira_engine u_engine (
+      .clk(clk),
+      .i_rst_n(i_rst_n),
+      .i_start(i_run_start && !log_only),
+      .i_start_slots(i_slot_enable),
+      .i_shadow(i_shadow),
+      .i_record(o_head),
+      .i_record_valid(engine_valid),
+      .o_record_ready(engine_ready),
+      .o_busy(engine_busy),
+      .o_status(o_result_status),
+      .o_changed(o_result_changed),
+      .i_clear_changed(i_clear_changed),
+      .i_solution_slot(i_apply_active ? i_apply_slot : select),
+      .o_solution(o_solution)
+    );
+  end else begin : g_log_only
+    assign engine_ready = 1'b0;
+    assign engine_busy = 1'b0;
+    assign o_result_status = {MEMS_PER_CTRL{REPAIR_UNTESTED}};
+    assign o_result_changed = '0;
+    assign o_solution = '0;
+
+    logic unused_analysis;
+    assign unused_analysis = ^{select, i_run_start, i_slot_enable, i_shadow, i_apply_active,
+                               i_apply_slot, i_clear_changed};
+  end
+
+  assign o_analysis_busy = !log_only && (i_ctrl_busy || o_head_valid || engine_busy);
 
   // STATUS SEGMENT
   for (genvar s = 0; s < MEMS_PER_CTRL; s++) begin : g_result
@@ -118,6 +162,8 @@ module shk_bira
   end
 
   assign scan_pop = status_command[ST_POP] & captured_valid_r;
+  assign log_pop = log_only & (scan_pop | i_pop);
+  assign fifo_pop = log_pop | (engine_valid & engine_ready);
 
   // FIFO
   shk_bira_fifo #(
@@ -128,7 +174,7 @@ module shk_bira
     .i_push(i_record_valid),
     .i_record(i_record),
     .o_ready(o_record_ready),
-    .i_pop(scan_pop | i_pop),
+    .i_pop(fifo_pop),
     .o_head(o_head),
     .o_head_valid(o_head_valid),
     .o_count(o_count)
@@ -138,7 +184,12 @@ module shk_bira
   a_push_with_room : assert property (@(posedge clk) disable iff (!i_rst_n)
     i_record_valid |-> o_record_ready);
 
-  if (!BIRA_EN) begin : g_log_only
+  a_engine_takes_head : assert property (@(posedge clk) disable iff (!i_rst_n)
+    engine_valid |-> engine_ready && fifo_pop);
+  a_start_idle : assert property (@(posedge clk) disable iff (!i_rst_n)
+    i_run_start && !log_only |-> !o_analysis_busy);
+
+  if (!BIRA_EN) begin : g_check_log_only
     a_untested : assert property (@(posedge clk) disable iff (!i_rst_n)
       o_result_status == {MEMS_PER_CTRL{REPAIR_UNTESTED}});
   end

@@ -10,9 +10,9 @@ localparam int SEG_MAX_BITS = 1024;
 localparam int NET_MARKER_BITS = 16;  // bits shifted past the path to check its length
 localparam int NODE_LATENCY = 5;
 
-// The analysis engine is not part of the RTL yet, so log_only reads 1 in every
-// build. Set this once the engine is built.
-localparam bit BIRA_ENGINE_BUILT = 1'b0;
+// With the analysis engine built, log_only and select are writable unless
+// BIRA_EN is 0.
+localparam bit BIRA_ENGINE_BUILT = 1'b1;
 
 typedef enum int {
   SEG_GLOBAL,
