@@ -12,7 +12,7 @@ PARAMS_compare_off := COMPARE_EN=0
 
 include tools/flow.mk
 
-.PHONY: lint test test-default-table elab synth mutants mutants-draw clean FORCE
+.PHONY: lint test test-default-table repair-rate elab synth mutants mutants-draw clean FORCE
 
 # LINT
 lint: $(BUILDS:%=build/lint/%.log)
@@ -31,6 +31,18 @@ test:
 
 test-default-table:
 	python3 dv/run_tests.py --table default --out build/test-default-table -j $(JOBS)
+
+# Repair rate of the analysis engine over 10,000 seeded fault maps
+REPAIR_MAPS ?= 10000
+REPAIR_OUT ?= build/repair-rate
+
+repair-rate:
+	@mkdir -p $(REPAIR_OUT)
+	@echo "engine_repair_rate 1 top=shk_engine_tb +MAPS=$(REPAIR_MAPS) +RATE_ONLY" \
+	  "+WATCHDOG=100000000 timeout=7200" > $(REPAIR_OUT)/rate.list
+	@python3 dv/run_tests.py $(REPAIR_OUT)/rate.list --out $(REPAIR_OUT) -j 1; \
+	  status=$$?; grep -h -e "^maps" -e "repair rate" -e "C model" \
+	  $(REPAIR_OUT)/engine_repair_rate.1/test.log; exit $$status
 
 # ELABORATION AND SYNTHESIS
 elab: $(BUILDS:%=build/elab/%.log)

@@ -36,6 +36,7 @@ class Test:
         self.seconds = 0.0
         self.folder = ""
         self.known = None
+        self.top = TB_TOP
 
     def label(self):
         return f"{self.name} seed {self.seed} {self.simulator}"
@@ -76,6 +77,13 @@ def parse_list(path, simulator_name, errors):
                     pass
                 elif word == "init=random":
                     test.random_init = True
+                elif re.fullmatch(r"top=\w+", word):
+                    test.top = word.split("=")[1]
+                    file_list = testbench_list(test.top)
+                    if not os.path.exists(file_list):
+                        errors.append(f"{where}: no file list {os.path.relpath(file_list, ROOT)}")
+                        test = None
+                        break
                 elif re.fullmatch(r"timeout=\d+", word):
                     test.timeout = int(word.split("=")[1])
                 elif re.fullmatch(r"-G\w+=\S+", word) or word.startswith("+define+"):
@@ -138,9 +146,19 @@ def run_logged(command, log_path, cwd, timeout):
             running.discard(process.pid)
 
 
-def sources(rtl_dir):
-    files = ["-F", os.path.join(rtl_dir, "shk.f"), "-F", os.path.join(ROOT, "dv", "shk_tb.f")]
+# Each testbench top has its file list beside the main one, named after it.
+def testbench_list(top):
+    return os.path.join(ROOT, "dv", f"{top}.f")
+
+
+def sources(rtl_dir, top):
+    files = ["-F", os.path.join(rtl_dir, "shk.f"), "-F", testbench_list(top)]
     return files
+
+
+def with_top(command, top):
+    return [top if index and command[index - 1] == "--top" else word
+            for index, word in enumerate(command)]
 
 
 def model_files():
@@ -149,8 +167,9 @@ def model_files():
 
 # BUILDS
 class Build:
-    def __init__(self, simulator, options, folder):
+    def __init__(self, simulator, top, options, folder):
         self.simulator = simulator
+        self.top = top
         self.options = options
         self.folder = folder
         self.ok = False
@@ -158,7 +177,7 @@ class Build:
 
 
 def build_key(test):
-    return (test.simulator, tuple(sorted(test.build_options)))
+    return (test.simulator, test.top, tuple(sorted(test.build_options)))
 
 
 def compile_model(folder, jobs):
@@ -193,14 +212,15 @@ def do_build(build, args, check_command, model_archive):
             return build
         command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
                    "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
-                   "--timescale", "1ns/1ps", "-j", str(args.jobs), "--top-module", TB_TOP,
-                   "-Mdir", build.folder, "-o", "V" + TB_TOP,
+                   "--timescale", "1ns/1ps", "-j", str(args.jobs), "--top-module", build.top,
+                   "-Mdir", build.folder, "-o", "V" + build.top,
                    # The testbench's C++ is large, and optimizing it costs more build time
                    # than the short tests win back.
                    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
-        command += sources(args.rtl) + model_archive + list(build.options)
+        command += sources(args.rtl, build.top) + model_archive + list(build.options)
     else:
-        command = check_command + sources(args.rtl) + model_files() + list(build.options)
+        command = (with_top(check_command, build.top) + sources(args.rtl, build.top)
+                   + model_files() + list(build.options))
     code = run_logged(command, log, build.folder, BUILD_TIMEOUT)
     build.ok = code == 0
     if code is None:
@@ -237,11 +257,12 @@ def do_run(test, build, args, run_command, random_init):
         return test
     plusargs = [f"+TEST={test.name}"] + test.plusargs
     if test.simulator == "verilator":
-        command = [os.path.join(build.folder, "V" + TB_TOP), f"+verilator+seed+{test.seed}",
+        command = [os.path.join(build.folder, "V" + build.top), f"+verilator+seed+{test.seed}",
                    "+verilator+rand+reset+2"] + plusargs
     else:
-        command = [word.replace("{seed}", str(test.seed)) for word in run_command]
-        command += sources(args.rtl) + model_files() + list(build.options) + plusargs
+        command = [word.replace("{seed}", str(test.seed))
+                   for word in with_top(run_command, build.top)]
+        command += sources(args.rtl, build.top) + model_files() + list(build.options) + plusargs
         if test.random_init:
             command += [word.replace("{seed}", str(test.seed)) for word in random_init]
     start = time.monotonic()
@@ -314,7 +335,8 @@ def main():
         key = build_key(test)
         if key not in builds:
             digest = hashlib.sha1(repr(key).encode()).hexdigest()[:8]
-            builds[key] = Build(key[0], key[1], os.path.join(args.out, "_build", f"{key[0]}.{digest}"))
+            builds[key] = Build(key[0], key[1], key[2],
+                                os.path.join(args.out, "_build", f"{key[0]}.{digest}"))
     model_archive = []
     if any(build.simulator == "verilator" for build in builds.values()):
         model_archive, reason = compile_model(os.path.join(args.out, "_build", "model"), args.jobs)
