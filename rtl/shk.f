@@ -22,6 +22,9 @@ shk_rep_otp.sv
 shk_rep_parse.sv
 shk_rep_prog.sv
 shk_rep.sv
+shk_ist_fifo.sv
+shk_ist_fetch.sv
+shk_ist_write.sv
 shk_ist.sv
 shk_regs.sv
 shk_top.sv
