@@ -1372,8 +1372,9 @@ I/Os (C) are taken. We number them 0 to 5: RRCC, RCRC, RCCR, CRRC, CRCR, CCRR.
 collar is enabled starts a test. Its status becomes 0 (clean) and its changed
 flag 0, and every candidate is alive and holds the memory's current shadow
 value. The rows and I/Os of that value are the memory's *replaced* lines for
-the whole test. Slots whose collar is not enabled keep their results. A run in
-log-only operation starts no test.
+the whole test. Fields of spares that are not enabled are kept as they are.
+Slots whose collar is not enabled keep their results, and a record of a slot
+whose status is 3 changes nothing. A run in log-only operation starts no test.
 
 **Spares.** A candidate takes a free spare row for a row, or a free spare I/O
 for an I/O, always the lower-numbered free one. Lines that a candidate takes
@@ -1388,8 +1389,8 @@ when ``more`` is 1. Each alive candidate applies the first rule that matches:
 
 1. ``r`` is a replaced row, so the fault lies in a spare row. If ``more`` is 1
    or a failing I/O is a replaced I/O, the candidate is dropped. Otherwise each
-   failing I/O that is not a new I/O of the candidate takes a free spare I/O,
-   and the candidate is dropped if there are not enough.
+   failing I/O that is not a new I/O of the candidate, ``first_io`` first,
+   takes a free spare I/O, and the candidate is dropped if there are not enough.
 2. ``r`` is a new row of the candidate. Nothing changes.
 3. A failing I/O is a replaced I/O, or ``more`` is 1, or the failing I/Os
    that are not new I/Os of the candidate outnumber its free spare I/Os. The
@@ -1421,8 +1422,10 @@ lines). It is the starting shadow value with status 0, and 0 with status 2 or
 uncovered. Apply clears the changed flag of each slot whose solution it puts
 into the shadow register, so a second Apply never marks the repair again.
 
-``analysis_busy`` is 1 while the controller is busy, a record is in its FIFO
-or a record is in the engine, in a run with ``log_only`` 0. The results of the
+With ``log_only`` 0 only the engine removes records from the FIFO, and pops
+from the status segment or APB are ignored. ``analysis_busy`` is 1 while the
+controller is busy, a record is on its way to the FIFO or in it, or a record
+is in the engine, in a run with ``log_only`` 0. The results of the
 run are final in the first cycle in which it is 0. In log-only operation it is
 0.
 
@@ -1551,7 +1554,11 @@ because six ones written over any bits make a skip record.
 Apply and Program are requested by the loader status segment's command bits
 or by ``FUSE_CMD`` over APB. A Program from the setup network also needs
 ``program_enable`` (error 4 otherwise); one from APB needs the key in
-``FUSE_CMD`` instead. Requests from both in one cycle count once.
+``FUSE_CMD`` instead. Requests from both in one cycle count once. When more
+than one refusal applies, the lowest of codes 1, 4 and 5 is reported. An Apply
+request while Apply runs, or a Program request while Program runs, is ignored
+and ends nothing. Apply and Program requested in one cycle run the Apply, and
+the Program is refused with error 5.
 
 OTP timing
 ~~~~~~~~~~
@@ -1611,11 +1618,11 @@ Commands
   when available, with gaps otherwise.
 - A SCAN after a PLAY starts only after the last PLAY word has left the return
   register, ``latency`` cycles after it entered the input register.
-- **WAIT** waits the given number of cycles (0 allowed).
+- **WAIT** of ``c`` cycles lasts ``c + 1`` cycles, its own included (0 allowed).
 - **WAIT_DONE** waits until every selected controller is not busy, has
-  ``done`` set and has ``analysis_busy`` 0. The run ends with error 4 when the
-  condition has not held by the end of ``timeout`` cycles. A mask of 0 ends the
-  wait at once.
+  ``done`` set and has ``analysis_busy`` 0. The condition is checked in
+  ``timeout + 1`` consecutive cycles, and the run ends with error 4 if it held
+  in none of them. A mask of 0 ends the wait at once.
 - An opcode from 5 to 15, a SCAN with ``n`` = 0 and a PLAY with ``m`` = 0 are
   unknown commands.
 
@@ -1636,7 +1643,9 @@ The sequencer may fetch ahead past the END command, by at most 128 bytes and
 never across a 4 KB boundary that the program itself does not cross. An error
 response on a word that the run uses (a command header or its payload before
 END) ends the run with error 1, and one on a word fetched ahead and never used
-is ignored.
+is ignored. The sequencer keeps at most four fetched words and holds
+``o_axi_rready`` low while they are unused, so read data may wait in the
+interconnect during a long PLAY.
 
 Result block
 ~~~~~~~~~~~~
@@ -1689,13 +1698,19 @@ address) and sets ``ist_done``. With ``IST_EN`` = 0, a start sets ``done``,
 error 6 and ``ist_done`` without any AXI transfer. When the TAP takes the
 network during a run, the sequencer issues no further scan operation or bus
 word from the next cycle on, and the run ends with error 5. Word 1 then holds
-the address of the command that was running.
+the address of the command that was running, or of the next command header
+when the TAP took the network between commands. Word 0 holds the first cause
+that ended a run. A recorded word that was not complete at an abort is
+dropped, and the count in word 0 is the number of recorded words written. If
+the write of word 0 or 1 itself gets an error response, ``IST_STATUS`` shows
+error 2.
 
 APB registers
 -------------
 
-Registers are 32 bits at word addresses. An access to an unmapped address
-completes with ``o_apb_pslverr``. Reserved bits read 0. ``o_apb_pready`` is
+Registers are 32 bits at word addresses. An access to an unmapped address,
+or to an address that is not a multiple of 4, completes with
+``o_apb_pslverr``. The key in ``FUSE_CMD`` gates both Apply and Program. Reserved bits read 0. ``o_apb_pready`` is
 high in the access phase except during reset. The C header ``include/shk_regs.h``
 gives this map to software.
 
@@ -1828,6 +1843,11 @@ Contention
      - One Apply or one Program runs.
    * - Record of a memory slot that is being written by the engine
      - Taken in the next cycle, against the updated candidates.
+   * - Apply clears a changed flag in the cycle in which a record of the same
+       slot updates it
+     - The record's result wins.
+   * - Sequencer start while ``lock`` is 1 and the TAP owns the network
+     - Error 6.
 
 Analysis engine unit
 --------------------
