@@ -2,4 +2,6 @@
 +incdir+tests
 tb/core_model.sv
 tb/mem_model.sv
+tb/otp_model.sv
+tb/axi_mem_model.sv
 tb/shk_tb.sv

@@ -66,13 +66,13 @@ module shk_tb
   logic o_otp_we;
   logic [OTP_ADDR_W-1:0] o_otp_addr;
   logic [OTP_DATA_W-1:0] o_otp_wdata;
-  logic i_otp_ready = 1'b1;
-  logic i_otp_rvalid = 1'b0;
-  logic [OTP_DATA_W-1:0] i_otp_rdata = '0;
+  logic i_otp_ready;
+  logic i_otp_rvalid;
+  logic [OTP_DATA_W-1:0] i_otp_rdata;
 
   // AXI4 MANAGER
   logic o_axi_arvalid;
-  logic i_axi_arready = 1'b0;
+  logic i_axi_arready;
   logic [AXI_ID_W-1:0] o_axi_arid;
   logic [AXI_ADDR_W-1:0] o_axi_araddr;
   logic [7:0] o_axi_arlen;
@@ -80,14 +80,14 @@ module shk_tb
   logic [1:0] o_axi_arburst;
   logic [3:0] o_axi_arcache;
   logic [2:0] o_axi_arprot;
-  logic i_axi_rvalid = 1'b0;
+  logic i_axi_rvalid;
   logic o_axi_rready;
-  logic [AXI_ID_W-1:0] i_axi_rid = '0;
-  logic [AXI_DATA_W-1:0] i_axi_rdata = '0;
-  logic [1:0] i_axi_rresp = '0;
-  logic i_axi_rlast = 1'b0;
+  logic [AXI_ID_W-1:0] i_axi_rid;
+  logic [AXI_DATA_W-1:0] i_axi_rdata;
+  logic [1:0] i_axi_rresp;
+  logic i_axi_rlast;
   logic o_axi_awvalid;
-  logic i_axi_awready = 1'b0;
+  logic i_axi_awready;
   logic [AXI_ID_W-1:0] o_axi_awid;
   logic [AXI_ADDR_W-1:0] o_axi_awaddr;
   logic [7:0] o_axi_awlen;
@@ -96,14 +96,14 @@ module shk_tb
   logic [3:0] o_axi_awcache;
   logic [2:0] o_axi_awprot;
   logic o_axi_wvalid;
-  logic i_axi_wready = 1'b0;
+  logic i_axi_wready;
   logic [AXI_DATA_W-1:0] o_axi_wdata;
   logic [AXI_DATA_W/8-1:0] o_axi_wstrb;
   logic o_axi_wlast;
-  logic i_axi_bvalid = 1'b0;
+  logic i_axi_bvalid;
   logic o_axi_bready;
-  logic [AXI_ID_W-1:0] i_axi_bid = '0;
-  logic [1:0] i_axi_bresp = '0;
+  logic [AXI_ID_W-1:0] i_axi_bid;
+  logic [1:0] i_axi_bresp;
 
   // APB4 SUBORDINATE
   logic i_apb_psel = 1'b0;
@@ -132,43 +132,59 @@ module shk_tb
   );
 
   // OTP MODEL
-  // A blank fuse answers every read, so the power-on load ends on its own.
-  // Tests that need fuse content write otp_words before the reset.
-  logic [OTP_DATA_W-1:0] otp_words[2**OTP_ADDR_W];
-  int otp_read_latency = 1;
-  int otp_countdown = 0;
-  logic [OTP_DATA_W-1:0] otp_pending;
-
-  initial begin
-    foreach (otp_words[i]) otp_words[i] = '0;
-  end
-
-  always @(posedge clk) begin
-    i_otp_rvalid <= 1'b0;
-    if (!i_rst_n) otp_countdown = 0;
-    if (otp_countdown > 0) begin
-      otp_countdown--;
-      if (otp_countdown == 0) begin
-        i_otp_rvalid <= 1'b1;
-        i_otp_rdata  <= otp_pending;
-      end
-    end
-    if (i_rst_n && o_otp_req === 1'b1 && i_otp_ready) begin
-      if (o_otp_we) begin
-        otp_words[o_otp_addr] = otp_words[o_otp_addr] | o_otp_wdata;
-      end else begin
-        otp_pending   = otp_words[o_otp_addr];
-        otp_countdown = otp_read_latency - 1;
-        if (otp_countdown <= 0) begin
-          otp_countdown = 0;
-          i_otp_rvalid <= 1'b1;
-          i_otp_rdata  <= otp_pending;
-        end
-      end
-    end
-  end
+  shk_otp_model #(
+      .WORDS(OTP_WORDS),
+      .WIDTH(OTP_DATA_W)
+  ) u_otp (
+      .clk(clk),
+      .rst_n(i_rst_n),
+      .req(o_otp_req),
+      .we(o_otp_we),
+      .addr(o_otp_addr),
+      .wdata(o_otp_wdata),
+      .ready(i_otp_ready),
+      .rvalid(i_otp_rvalid),
+      .rdata(i_otp_rdata)
+  );
 
   // AXI MEMORY MODEL AND APB DRIVER
+  shk_axi_mem_model u_axi_mem (
+      .clk(clk),
+      .rst_n(i_rst_n),
+      .arvalid(o_axi_arvalid),
+      .arready(i_axi_arready),
+      .arid(o_axi_arid),
+      .araddr(o_axi_araddr),
+      .arlen(o_axi_arlen),
+      .arsize(o_axi_arsize),
+      .arburst(o_axi_arburst),
+      .arcache(o_axi_arcache),
+      .arprot(o_axi_arprot),
+      .rvalid(i_axi_rvalid),
+      .rready(o_axi_rready),
+      .rid(i_axi_rid),
+      .rdata(i_axi_rdata),
+      .rresp(i_axi_rresp),
+      .rlast(i_axi_rlast),
+      .awvalid(o_axi_awvalid),
+      .awready(i_axi_awready),
+      .awid(o_axi_awid),
+      .awaddr(o_axi_awaddr),
+      .awlen(o_axi_awlen),
+      .awsize(o_axi_awsize),
+      .awburst(o_axi_awburst),
+      .awcache(o_axi_awcache),
+      .awprot(o_axi_awprot),
+      .wvalid(o_axi_wvalid),
+      .wready(i_axi_wready),
+      .wdata(o_axi_wdata),
+      .wstrb(o_axi_wstrb),
+      .wlast(o_axi_wlast),
+      .bvalid(i_axi_bvalid),
+      .bready(o_axi_bready),
+      .bid(i_axi_bid),
+      .bresp(i_axi_bresp)
+  );
 
   // LIBRARIES AND ENVIRONMENTS
   `include "tb_util.svh"

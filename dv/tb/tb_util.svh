@@ -31,9 +31,10 @@ end
 
 // SYSTEM RESET
 // The release is a nonblocking write on a rising edge, so the DUT samples
-// the reset low at that edge and high from the next one.
-task automatic sys_reset(int cycles);
-  @(posedge clk);
+// the reset low at that edge and high from the next one. A caller already on a
+// rising edge sets now, so that the reset is sampled at the next one.
+task automatic sys_reset(int cycles, bit now = 1'b0);
+  if (!now) @(posedge clk);
   i_rst_n <= 1'b0;
   repeat (cycles) @(posedge clk);
   i_rst_n <= 1'b1;

@@ -1,5 +1,661 @@
 // Fuse-manager tests: power-on load, Apply and Program against the C fuse model.
 
+// FUSE IMAGES
+// A random value in repair value format with the given enables, fields within
+// the memory's widths
+function automatic logic [37:0] fuse_random_value(int m, int enables);
+  int rows = 1 << spec_row_bits(m);
+  int ios = 1 << spec_io_bits(m);
+  return repair_value_of(enables & 3, $urandom_range(rows - 1), $urandom_range(rows - 1),
+                         enables >> 2, $urandom_range(ios - 1), $urandom_range(ios - 1));
+endfunction
+
+// Fills the rest of the image: a record of exactly the space left where one
+// exists, else skip records
+function automatic void fuse_fill_tail();
+  int left;
+  for (int m = 0; m < MEMORIES; m++) begin
+    for (int enables = 15; enables >= 0; enables--) begin
+      left = OTP_WORDS * OTP_DATA_W - fuse_image_cursor();
+      if (fuse_record_length(m, longint'(fuse_random_value(m, enables))) == left) begin
+        void'(fuse_image_append(m, longint'(fuse_random_value(m, enables))));
+        return;
+      end
+    end
+  end
+  while (fuse_image_append_skip() == 0);
+endfunction
+
+localparam int MIX_SKIP = 0;
+localparam int MIX_SHORT = 1;
+localparam int MIX_LONG = 2;
+localparam int MIX_RANDOM = 3;
+localparam int MIX_ALTERNATE = 4;
+localparam int MIX_ONE_MEMORY = 5;
+localparam int MIXES = 6;
+
+function automatic string fuse_mix_name(int mix);
+  case (mix)
+    MIX_SKIP: return "skip records only";
+    MIX_SHORT: return "shortest records";
+    MIX_LONG: return "longest records";
+    MIX_RANDOM: return "random records and skips";
+    MIX_ALTERNATE: return "skip and longest records in turn";
+    default: return "overrides of one memory";
+  endcase
+endfunction
+
+// A full fuse of one record mix
+function automatic void fuse_build_full(int mix);
+  int count = 0;
+  fuse_image_clear();
+  forever begin
+    int m = $urandom_range(MEMORIES - 1);
+    int status;
+    case (mix)
+      MIX_SKIP: status = fuse_image_append_skip();
+      MIX_SHORT: status = fuse_image_append(m, 0);
+      MIX_LONG: status = fuse_image_append(m, longint'(fuse_random_value(m, 15)));
+      MIX_RANDOM:
+      status = $urandom_range(3) == 0 ? fuse_image_append_skip() :
+          fuse_image_append(m, longint'(fuse_random_value(m, $urandom_range(15))));
+      MIX_ALTERNATE:
+      status = count % 2 == 0 ? fuse_image_append_skip() :
+          fuse_image_append(m, longint'(fuse_random_value(m, 15)));
+      default: status = fuse_image_append(7, longint'(fuse_random_value(7, $urandom_range(15))));
+    endcase
+    if (status != 0) break;
+    count++;
+  end
+  fuse_fill_tail();
+endfunction
+
+// A short list of random records and skips
+function automatic void fuse_build_random(int records);
+  fuse_image_clear();
+  for (int i = 0; i < records; i++) begin
+    int m = $urandom_range(MEMORIES - 1);
+    if ($urandom_range(4) == 0) void'(fuse_image_append_skip());
+    else void'(fuse_image_append(m, longint'(fuse_random_value(m, $urandom_range(15)))));
+  end
+endfunction
+
+// Puts the model image into the OTP and resets, so that the block loads it
+task automatic fuse_load_image(input bit read_chain = 1'b1);
+  model_to_otp();
+  repair_reset(read_chain);
+endtask
+
+// FAULT MAPS
+// One stuck cell in the main array
+task automatic fuse_cell_fault(input int m, input int row, input int io, input int value = 1);
+  mem_fault(m, FAULT_STUCK, row, io * (1 << mem_col_bits(m)) + (row % (1 << mem_col_bits(m))),
+            value);
+endtask
+
+// Two stuck I/Os and two rows that fail on other I/Os, which take every spare
+task automatic fuse_every_spare_faults(input int m);
+  int rows = 1 << spec_row_bits(m);
+  mem_fault(m, FAULT_IO, 0, 1, 1);
+  mem_fault(m, FAULT_IO, 0, mem_width(m) - 2, 1);
+  fuse_cell_fault(m, 2, 3);
+  fuse_cell_fault(m, rows - 3, 5);
+endtask
+
+// Up to three stuck cells on distinct rows and I/Os, and sometimes a stuck I/O
+task automatic fuse_random_faults(input int m);
+  int rows = 1 << spec_row_bits(m);
+  int cells = $urandom_range(3, 1);
+  int row_base = $urandom_range(rows - 1);
+  int io_base = $urandom_range(mem_width(m) - 1);
+  for (int i = 0; i < cells; i++) begin
+    fuse_cell_fault(m, (row_base + i * (rows / 4 + 1)) % rows, (io_base + 2 * i) % mem_width(m),
+                    $urandom_range(1));
+  end
+  if ($urandom_range(2) == 0) mem_fault(m, FAULT_IO, 0, (io_base + 1) % mem_width(m), 1);
+endtask
+
+// Test, analysis and Apply on a controller's enabled memories
+task automatic fuse_test_and_apply(input int c);
+  repair_configure(c);
+  repair_run(c);
+  repair_apply();
+endtask
+
+// LOAD
+task automatic test_fuse_load_timing();
+  int worst = 0;
+  int worst_mix = 0;
+  repair_init();
+  u_otp.set_latency(8);
+  u_otp.set_backpressure(0);
+  for (int mix = 0; mix < MIXES; mix++) begin
+    fuse_build_full(mix);
+    u_otp.clear_log();
+    fuse_load_image();
+    $display("%s: %0d bits used, load ended in cycle %0d", fuse_mix_name(mix), repair_fuse_used,
+             repair_load_cycles);
+    if (repair_load_error) tb_error("the fuse model finds an error in its own image");
+    if (u_otp.read_count < OTP_WORDS) begin
+      tb_error($sformatf("the load read %0d OTP words", u_otp.read_count));
+    end
+    if (repair_load_cycles > LOAD_LIMIT) begin
+      tb_error($sformatf(
+               "%s: load ended in cycle %0d, limit %0d",
+               fuse_mix_name(mix),
+               repair_load_cycles,
+               LOAD_LIMIT
+               ));
+    end
+    if (repair_load_cycles > worst) begin
+      worst = repair_load_cycles;
+      worst_mix = mix;
+    end
+  end
+  $display("longest load at OTP latency 8: cycle %0d (%s), limit %0d", worst,
+           fuse_mix_name(worst_mix), LOAD_LIMIT);
+endtask
+
+// Good records, then a bad one, then more good ones that must not load
+task automatic fuse_error_image(input int kind);
+  int bad;
+  fuse_image_clear();
+  void'(fuse_image_append(1, longint'(fuse_random_value(1, 5))));
+  void'(fuse_image_append(9, longint'(fuse_random_value(9, 15))));
+  void'(fuse_image_append(17, longint'(fuse_random_value(17, 2))));
+  bad = fuse_image_cursor();
+  case (kind)
+    1: begin
+      void'(fuse_image_append(2, longint'(fuse_random_value(2, 3))));
+      fuse_image_set_bit(fuse_image_cursor() - 3, 1 - fuse_image_bit(fuse_image_cursor() - 3));
+      void'(fuse_image_append(3, longint'(fuse_random_value(3, 1))));
+    end
+    2: begin
+      // start bit, index 26, no enables, and the CRC such a record would have
+      longint bits = 1 | (26 << 1);
+      void'(fuse_image_append_raw(bits, 10));
+      void'(fuse_image_append_raw(longint'(fuse_crc8(bits, 10)), 8));
+      void'(fuse_image_append(3, longint'(fuse_random_value(3, 1))));
+    end
+    default: begin
+      while (fuse_image_cursor() < 1000) void'(fuse_image_append_skip());
+      bad = fuse_image_cursor();
+      // a longest record that cannot end before bit 1,024
+      void'(fuse_image_append_raw(1 | (9 << 1) | (15 << 6), 10));
+      while (fuse_image_append_raw(longint'($urandom), 14) == 0);
+      for (int k = fuse_image_cursor(); k < 1024; k++) fuse_image_set_bit(k, 1);
+    end
+  endcase
+  void'(fuse_parse());
+  if (fuse_parse_error() != kind || fuse_used() != bad) begin
+    tb_error($sformatf(
+             "the fuse model parses error %0d at bit %0d, the image has %0d at %0d",
+             fuse_parse_error(),
+             fuse_used(),
+             kind,
+             bad
+             ));
+  end
+endtask
+
+task automatic test_fuse_load_error();
+  repair_init();
+  for (int kind = 1; kind <= 3; kind++) begin
+    $display("load stopped by error %0d", kind);
+    fuse_error_image(kind);
+    fuse_load_image();
+    if (!repair_load_error) tb_error("the image holds no error for the loader");
+    if (kind == 3) continue;
+
+    // a soft repair to fuse, which Program must refuse
+    mem_init();
+    repair_model_reset();
+    plan_enable[0] = 1'b1;
+    fuse_cell_fault(0, 6, 2);
+    fuse_test_and_apply(0);
+    if (repair_unfused == '0) tb_error("analysis left nothing to fuse");
+    repair_program(PROGRAM_LOAD_ERROR);
+  end
+endtask
+
+task automatic test_fuse_skip_override();
+  logic [37:0] last;
+  repair_init();
+  fuse_image_clear();
+  void'(fuse_image_append(2, longint'(fuse_random_value(2, 15))));
+  void'(fuse_image_append_skip());
+  void'(fuse_image_append_skip());
+  void'(fuse_image_append(5, longint'(fuse_random_value(5, 9))));
+  void'(fuse_image_append_skip());
+  last = fuse_random_value(2, 6);
+  void'(fuse_image_append(2, longint'(last)));
+  void'(fuse_image_append(5, 0));
+  void'(fuse_image_append(20, longint'(fuse_random_value(20, 15))));
+  void'(fuse_image_append_skip());
+  fuse_load_image();
+  if (repair_value[2] !== 38'(fuse_value_recorded(2, longint'(last))) ||
+      repair_value[5] !== '0 || repair_value[20][3:0] !== 4'hF) begin
+    tb_error("the fuse model does not take the newest record of each memory");
+  end
+
+  // short random lists at drawn latencies with backpressure
+  u_otp.set_latency(0);
+  u_otp.set_backpressure(50);
+  for (int i = 0; i < 4; i++) begin
+    fuse_build_random($urandom_range(40, 5));
+    fuse_load_image();
+  end
+endtask
+
+task automatic test_fuse_load_resets();
+  int reference;
+  logic [63:0] data;
+  logic [63:0] readback;
+  longint cycle;
+  bit write;
+  bit accepted;
+  logic [13:0] addr;
+  logic [63:0] wdata;
+  int size;
+  logic [31:0] second[OTP_WORDS];
+
+  repair_init();
+  u_otp.set_latency(8);
+  u_otp.set_backpressure(0);
+  fuse_build_full(MIX_RANDOM);
+  fuse_load_image();
+  reference = repair_load_cycles;
+
+  // i_trst_n in mid-load changes neither the content nor the time
+  sys_reset(5);
+  wait_cycles(reference / 3);
+  tap_trst(4);
+  repair_load(1'b1);
+  if (repair_load_cycles != reference) begin
+    tb_error($sformatf(
+             "load with i_trst_n ended in cycle %0d, without in cycle %0d",
+             repair_load_cycles,
+             reference
+             ));
+  end
+
+  // i_rst_n in mid-load restarts it, and the content then read is loaded
+  fuse_build_full(MIX_LONG);
+  for (int w = 0; w < OTP_WORDS; w++) second[w] = 32'(fuse_image_word(w));
+  for (int point = 1; point <= 3; point++) begin
+    fuse_build_full(MIX_SHORT);
+    model_to_otp();
+    sys_reset(5);
+    wait_cycles(point * reference / 4);
+    if (o_mem_ready !== '0) tb_error("memories ready before the load ended");
+    for (int w = 0; w < OTP_WORDS; w++) u_otp.set_word(w, second[w]);
+    sys_reset(3);
+    repair_load(1'b1);
+    if (repair_load_cycles > LOAD_LIMIT) begin
+      tb_error($sformatf("restarted load ended in cycle %0d", repair_load_cycles));
+    end
+  end
+
+  // a system write held from the reset is taken in the first ready cycle
+  data = {$urandom, $urandom} & ((64'(1) << mem_width(3)) - 1);
+  mem_model_clear_log(3);
+  sys_reset(5);
+  do begin
+    @(negedge clk);
+    i_sys_ce[3] = 1'b1;
+    i_sys_we[3] = 1'b1;
+    i_sys_addr[3] = 14'(5);
+    i_sys_wdata[3] = data;
+  end while (o_mem_ready[3] !== 1'b1);
+  $display("memory 3 ready in cycle %0d", repair_cycle);
+  @(negedge clk);
+  i_sys_ce[3] = 1'b0;
+  i_sys_we[3] = 1'b0;
+  mem_model_log_size(3, size);
+  if (size != 1) begin
+    tb_error($sformatf("memory 3 saw %0d accesses, expected the one write", size));
+  end else begin
+    mem_model_access(3, 0, cycle, write, addr, wdata);
+    if (!write || addr != 14'(5) || wdata !== data) begin
+      tb_error("the first access after the load is not the held write");
+    end
+  end
+  march_write(3, 5, data);
+  sys_read(3, 5, 1, readback, accepted);
+  if (!accepted || readback !== data) begin
+    tb_error($sformatf("read after the load gave %h, expected %h", readback, data));
+  end
+  repair_load(1'b0);
+endtask
+
+// PROGRAM
+// Interrupts Program by a reset after each OTP word it writes, then checks
+// that the list still loads and that a second Program completes it.
+task automatic test_fuse_program_reset();
+  int memories[3] = '{0, 3, 5};
+  logic [31:0] old_image[OTP_WORDS];
+  logic [37:0] solution[MEMORIES];
+  int old_end;
+  int words;
+
+  repair_init();
+  fuse_image_clear();
+  void'(fuse_image_append(18, longint'(fuse_random_value(18, 15))));
+  void'(fuse_image_append(21, longint'(fuse_random_value(21, 4))));
+  fuse_load_image();
+  old_end = repair_fuse_used;
+  for (int w = 0; w < OTP_WORDS; w++) old_image[w] = u_otp.get_word(w);
+  foreach (memories[i]) begin
+    int m = memories[i];
+    plan_enable[m] = 1'b1;
+    fuse_cell_fault(m, 1 + i, 2 + i);
+    fuse_cell_fault(m, (1 << spec_row_bits(m)) - 2 - i, 7 - i, 0);
+  end
+
+  // the whole Program once, for its word count and the repairs
+  fuse_test_and_apply(0);
+  repair_program();
+  words = u_otp.log_size();
+  for (int m = 0; m < MEMORIES; m++) solution[m] = repair_value[m];
+  $display("Program writes %0d OTP words", words);
+  if (words == 0) tb_error("Program wrote nothing");
+
+  for (int k = 0; k <= words; k++) begin
+    logic [1023:0] status;
+    int added;
+    for (int w = 0; w < OTP_WORDS; w++) u_otp.set_word(w, old_image[w]);
+    repair_reset();
+    fuse_test_and_apply(0);
+
+    // k = 0 cuts it after its first read
+    u_otp.clear_log();
+    loader_enable(1'b1);
+    mem_seg_rw(LOADER_STATUS_SLOT, 1024'(1) << LOADER_PROGRAM, status);
+    if (k == 0) wait (u_otp.read_count >= 1);
+    else wait (u_otp.program_count >= k);
+    sys_reset(5, 1'b1);
+    $display("reset after %0d OTP writes", u_otp.program_count);
+
+    // the list loads, with only records that were due
+    otp_to_model();
+    fuse_program_clear();
+    foreach (memories[i]) fuse_program_set(memories[i], longint'(solution[memories[i]]));
+    added = fuse_partial_compare(old_end);
+    if (added < 0) tb_error($sformatf("after a reset in Program: %s", fuse_message()));
+    else $display("%0d of %0d records made it", added, $size(memories));
+    repair_load(1'b1);
+
+    // a second Program completes the list over what the first one left
+    fuse_test_and_apply(0);
+    repair_program();
+    repair_reset(1'b1);
+    foreach (memories[i]) begin
+      int m = memories[i];
+      if (repair_value[m] !== 38'(fuse_value_recorded(m, longint'(solution[m])))) begin
+        tb_error($sformatf(
+                 "memory %0d loads %s, expected %s",
+                 m,
+                 repair_text(
+                     repair_value[m]
+                 ),
+                 repair_text(
+                     solution[m]
+                 )
+                 ));
+      end
+    end
+  end
+endtask
+
+// The design-review case: the repair survives a verify run between Apply and
+// Program.
+task automatic test_fuse_verify_program();
+  logic [37:0] applied[MEMORIES];
+  repair_init();
+  for (int m = 0; m < 4; m++) begin
+    plan_enable[m] = 1'b1;
+    fuse_cell_fault(m, 3 + m, m);
+    fuse_cell_fault(m, 12 - m, 9 + m, 0);
+  end
+  fuse_test_and_apply(0);
+  for (int m = 0; m < MEMORIES; m++) applied[m] = repair_value[m];
+  repair_run(0);
+  for (int m = 0; m < 4; m++) begin
+    if (march_record_count(m) != 0) tb_error($sformatf("memory %0d fails after Apply", m));
+  end
+  repair_program();
+  repair_reset(1'b1);
+  for (int m = 0; m < 4; m++) begin
+    if (repair_value[m] !== 38'(fuse_value_recorded(m, longint'(applied[m])))) begin
+      tb_error($sformatf("memory %0d lost its repair", m));
+    end
+  end
+  repair_verify(0);
+endtask
+
+// Two rounds on two controllers, each memory taking every spare
+task automatic test_fuse_two_rounds();
+  int first_end;
+  repair_init();
+  for (int round = 0; round < 2; round++) begin
+    for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+      int m = SLOTS_PER_CONTROLLER * round + j;
+      plan_enable[m] = 1'b1;
+      fuse_every_spare_faults(m);
+    end
+    fuse_test_and_apply(round);
+    for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+      int m = SLOTS_PER_CONTROLLER * round + j;
+      if (repair_value[m][3:0] !== 4'hF) begin
+        tb_error($sformatf(
+                 "memory %0d repair %s does not use every spare", m, repair_text(repair_value[m])));
+      end
+    end
+    if (repair_unfused !== (MEMORIES'(8'hFF) << (SLOTS_PER_CONTROLLER * round))) begin
+      tb_error($sformatf("unfused %h before the Program of round %0d", repair_unfused, round));
+    end
+    first_end = repair_fuse_used;
+    repair_program();
+    for (int i = 0; i < u_otp.log_size(); i++) begin
+      if (u_otp.log_addr(i) < first_end / 32) begin
+        tb_error($sformatf("round %0d wrote OTP word %0d, below the list end %0d", round,
+                           u_otp.log_addr(i), first_end));
+      end
+    end
+  end
+  repair_reset(1'b1);
+  repair_verify(0);
+  repair_verify(1);
+endtask
+
+task automatic test_fuse_full();
+  repair_init();
+  for (int variant = 0; variant < 2; variant++) begin
+    fuse_image_clear();
+    if (variant == 0) begin
+      // a list ending 10 bits before the end
+      while (fuse_image_cursor() < 1014 - 6) void'(fuse_image_append_skip());
+    end else begin
+      // a short list, and a leftover bit whose skip cover leaves too little room
+      void'(fuse_image_append(4, longint'(fuse_random_value(4, 15))));
+      fuse_image_set_bit(1000, 1);
+    end
+    fuse_load_image();
+    mem_init();
+    repair_model_reset();
+    plan_enable[8] = 1'b1;
+    fuse_cell_fault(8, 4, 1);
+    fuse_test_and_apply(1);
+    repair_program(PROGRAM_FULL);
+  end
+endtask
+
+task automatic test_fuse_mismatch();
+  int stuck = -1;
+  repair_init();
+  fuse_image_clear();
+  void'(fuse_image_append(12, longint'(fuse_random_value(12, 3))));
+  fuse_load_image();
+  plan_enable[0] = 1'b1;
+  plan_enable[1] = 1'b1;
+  fuse_cell_fault(0, 2, 4);
+  fuse_cell_fault(1, 7, 1);
+  fuse_test_and_apply(0);
+
+  // a bit inside the first new record, not its start bit
+  otp_to_model();
+  fuse_program_clear();
+  for (int m = 0; m < MEMORIES; m++) begin
+    if (repair_unfused[m]) fuse_program_set(m, longint'(repair_value[m]));
+  end
+  void'(fuse_program(repair_fuse_used));
+  for (int k = repair_fuse_used + 1; k < fuse_program_end() && stuck < 0; k++) begin
+    logic [31:0] word = 32'(fuse_program_word(k / 32));
+    if (word[k%32] && fuse_image_bit(k) == 0) stuck = k;
+  end
+  $display("fuse bit %0d will not program", stuck);
+  u_otp.set_stuck(stuck);
+  repair_program(PROGRAM_MISMATCH);
+
+  // the bit takes on the next attempt, and skip records cover the failed bits
+  u_otp.set_stuck(-1);
+  repair_program();
+  if (fuse_program_skips() == 0) tb_error("the retry needed no skip records");
+  repair_reset(1'b1);
+  repair_verify(0);
+endtask
+
+// Requests that must be refused, and the hold on the memories while the loader
+// owns the chain
+task automatic test_fuse_refusals();
+  int slots[$];
+  logic [1023:0] status;
+  int polls;
+
+  repair_init();
+  plan_enable[8] = 1'b1;
+  fuse_cell_fault(8, 5, 2);
+  fuse_test_and_apply(1);
+  plan_enable[16] = 1'b1;
+  fuse_cell_fault(16, 3, 7);
+  repair_configure(2);
+  repair_run(2);
+  if (repair_unfused == '0 || bira_model_changed(2, 0) == 0) begin
+    tb_error("analysis gave nothing to refuse");
+  end
+
+  // during a March
+  for (int m = 0; m < 8; m++) begin
+    plan_enable[m] = 1'b1;
+    plan_group[m]  = m;
+  end
+  repair_configure(0, 1'b1);
+  mem_start(0);
+  repair_apply(1'b1);
+  repair_program(PROGRAM_BUSY);
+  slots.push_back(ctrl_status_slot(0));
+  slots.push_back(fifo_status_slot(0));
+  mem_open(slots);
+  mem_seg_read(ctrl_status_slot(0), status);
+  if (status[CTRL_BUSY] !== 1'b1) tb_error("the March ended before the requests were checked");
+  mem_drain(0);
+  mem_check_run(0, 1'b0);
+
+  // with the chain SIB open
+  slots.delete();
+  slots.push_back(LOADER_CONFIG_SLOT);
+  slots.push_back(LOADER_STATUS_SLOT);
+  slots.push_back(CHAIN_SLOT);
+  repair_sync();
+  mem_open(slots);
+  if (!net_sib_open[CHAIN_SLOT]) tb_error("the chain SIB did not open");
+  repair_apply(1'b1);
+  repair_program(PROGRAM_BUSY);
+  slots.delete();
+  mem_open(slots);
+
+  // without program_enable
+  repair_program(PROGRAM_DISABLED);
+
+  // taken, with every memory held and its requests dropped
+  repair_apply(1'b0, 1'b1);
+  repair_program(-1, 1'b1);
+  repair_reset(1'b1);
+
+  // during the load, which the OTP holds up
+  u_otp.set_hold(1'b1);
+  sys_reset(5);
+  net_chain_locked = 1'b1;
+  slots.push_back(CHAIN_SLOT);
+  mem_open(slots);
+  if (net_sib_open[CHAIN_SLOT]) tb_error("the model opened the locked chain SIB");
+  loader_open();
+  mem_seg_rw(LOADER_STATUS_SLOT, 1024'(1) << LOADER_APPLY, status);
+  if (status[LOADER_LOAD_BUSY] !== 1'b1 || status[LOADER_LOAD_DONE] !== 1'b0) begin
+    tb_error($sformatf("load_busy %b load_done %b while the OTP holds the load",
+                       status[LOADER_LOAD_BUSY], status[LOADER_LOAD_DONE]));
+  end
+  loader_enable(1'b1);
+  mem_seg_rw(LOADER_STATUS_SLOT, 1024'(1) << LOADER_PROGRAM, status);
+  polls = 0;
+  do begin
+    mem_seg_read(LOADER_STATUS_SLOT, status);
+    polls++;
+  end while (status[LOADER_PROGRAM_DONE] !== 1'b1 && polls < 10);
+  if (status[LOADER_PROGRAM_DONE] !== 1'b1 || loader_program_error(status) != PROGRAM_BUSY ||
+      status[LOADER_APPLY_BUSY] !== 1'b0 || loader_unfused(status) !== '0 ||
+      status[LOADER_LOAD_BUSY] !== 1'b1) begin
+    tb_error($sformatf("during the load: status bits 10:0 %b, expected Program refused with 5",
+                       status[10:0]));
+  end
+  if (o_mem_ready !== '0) tb_error("memories ready during the load");
+  u_otp.set_hold(1'b0);
+  net_chain_locked = 1'b0;
+  repair_load(1'b1);
+endtask
+
+// The whole flow on every controller
+task automatic test_fuse_repair_flow();
+  repair_init();
+  for (int m = 0; m < MEMORIES; m++) begin
+    plan_enable[m] = 1'b1;
+    if ($urandom_range(3) != 0) fuse_random_faults(m);
+  end
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    repair_configure(c);
+    repair_run(c);
+  end
+  repair_apply(1'b0, 1'b1);
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    repair_run(c);
+    for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+      int m = SLOTS_PER_CONTROLLER * c + j;
+      if (march_record_count(m) != 0) tb_error($sformatf("memory %0d fails after Apply", m));
+    end
+  end
+  repair_program(-1, 1'b1);
+  repair_reset(1'b1);
+  for (int c = 0; c < CONTROLLERS; c++) repair_verify(c);
+endtask
+
+// DISPATCH
 task automatic run_fuse_test(input string name, output bit found);
-  found = 1'b0;
+  found = 1'b1;
+  case (name)
+    "fuse_load_timing": test_fuse_load_timing();
+    "fuse_load_error": test_fuse_load_error();
+    "fuse_skip_override": test_fuse_skip_override();
+    "fuse_load_resets": test_fuse_load_resets();
+    "fuse_program_reset": test_fuse_program_reset();
+    "fuse_verify_program": test_fuse_verify_program();
+    "fuse_two_rounds": test_fuse_two_rounds();
+    "fuse_full": test_fuse_full();
+    "fuse_mismatch": test_fuse_mismatch();
+    "fuse_refusals": test_fuse_refusals();
+    "fuse_repair_flow": test_fuse_repair_flow();
+    default: found = 1'b0;
+  endcase
+  if (found && u_otp.error_count != 0) begin
+    tb_error($sformatf("the OTP model saw %0d errors", u_otp.error_count));
+  end
 endtask

@@ -1,0 +1,546 @@
+#include <stdint.h>
+#include <stdio.h>
+#include <string.h>
+
+#define FUSE_BITS 1024
+#define FUSE_WORDS 32
+#define FUSE_MEMS 24
+#define FUSE_SKIP_BITS 6
+#define FUSE_SKIP_INDEX 31
+#define FUSE_MAX_RECORDS (FUSE_BITS / FUSE_SKIP_BITS + 1)
+#define FUSE_CRC_POLY 0x07
+#define FUSE_CRC_INIT 0xFF
+
+/* Repair value format */
+#define VALUE_ROW0 4
+#define VALUE_ROW1 15
+#define VALUE_IO0 26
+#define VALUE_IO1 32
+#define VALUE_ROW_BITS 11
+#define VALUE_IO_BITS 6
+
+/* Record kinds of a parse */
+enum { FUSE_KIND_GOOD = 0, FUSE_KIND_SKIP = 1 };
+
+/* Parse results and what a Program compare found */
+enum {
+  FUSE_OK = 0,
+  FUSE_ERROR_CRC = 1,
+  FUSE_ERROR_INDEX = 2,
+  FUSE_ERROR_PAST_END = 3
+};
+
+typedef struct {
+  int start;
+  int length;
+  int kind;
+  int mem;
+  int64_t value;
+} fuse_record_t;
+
+static int row_bits[FUSE_MEMS];
+static int io_bits[FUSE_MEMS];
+static int table_set;
+
+static uint32_t image[FUSE_WORDS];
+static int cursor;
+
+static fuse_record_t records[FUSE_MAX_RECORDS];
+static int record_count;
+static int parse_error;
+static int parse_end;
+static int64_t loaded[FUSE_MEMS];
+
+static int pending[FUSE_MEMS];
+static int64_t pending_value[FUSE_MEMS];
+static uint32_t before[FUSE_WORDS];
+static uint32_t expected[FUSE_WORDS];
+static int program_start;
+static int program_skips;
+static int program_end;
+static char message[256];
+
+/* MEMORY TABLE */
+void fuse_model_table(int default_table) {
+  for (int m = 0; m < FUSE_MEMS; m++) {
+    if (default_table) {
+      row_bits[m] = m < 8 ? 11 : (m < 16 ? 10 : 8);
+      io_bits[m] = m < 16 ? 6 : 5;
+    } else {
+      row_bits[m] = m < 4 ? 4 : (m < 6 ? 3 : (m < 8 ? 5 : (m < 16 ? 4 : 3)));
+      io_bits[m] = m < 6 ? 4 : (m < 16 ? 3 : 5);
+    }
+  }
+  table_set = 1;
+}
+
+static void need_table(void) {
+  if (!table_set) fuse_model_table(0);
+}
+
+int fuse_row_bits(int mem) {
+  need_table();
+  return (mem >= 0 && mem < FUSE_MEMS) ? row_bits[mem] : 0;
+}
+
+int fuse_io_bits(int mem) {
+  need_table();
+  return (mem >= 0 && mem < FUSE_MEMS) ? io_bits[mem] : 0;
+}
+
+int fuse_shadow_bits(int mem) { return 4 + 2 * fuse_row_bits(mem) + 2 * fuse_io_bits(mem); }
+
+int fuse_chain_length(void) {
+  int length = 0;
+  for (int m = 0; m < FUSE_MEMS; m++) length += fuse_shadow_bits(m);
+  return length;
+}
+
+/* FIELDS */
+static int64_t field(int64_t value, int lsb, int bits) {
+  return (value >> lsb) & (((int64_t)1 << bits) - 1);
+}
+
+/* Offset and width of each spare's field in a memory's shadow register */
+static void shadow_fields(int mem, int lsb[4], int bits[4]) {
+  int rows = fuse_row_bits(mem);
+  int ios = fuse_io_bits(mem);
+  lsb[0] = 4;
+  lsb[1] = 4 + rows;
+  lsb[2] = 4 + 2 * rows;
+  lsb[3] = 4 + 2 * rows + ios;
+  bits[0] = bits[1] = rows;
+  bits[2] = bits[3] = ios;
+}
+
+static void value_fields(int lsb[4], int bits[4]) {
+  lsb[0] = VALUE_ROW0;
+  lsb[1] = VALUE_ROW1;
+  lsb[2] = VALUE_IO0;
+  lsb[3] = VALUE_IO1;
+  bits[0] = bits[1] = VALUE_ROW_BITS;
+  bits[2] = bits[3] = VALUE_IO_BITS;
+}
+
+/* Repair value format to shadow register format, fields cut to the memory's widths */
+int64_t fuse_value_to_shadow(int mem, int64_t value) {
+  int shadow_lsb[4], shadow_width[4], value_lsb[4], value_width[4];
+  int64_t shadow = value & 0xF;
+  shadow_fields(mem, shadow_lsb, shadow_width);
+  value_fields(value_lsb, value_width);
+  for (int s = 0; s < 4; s++)
+    shadow |= field(value, value_lsb[s], shadow_width[s]) << shadow_lsb[s];
+  return shadow;
+}
+
+int64_t fuse_shadow_to_value(int mem, int64_t shadow) {
+  int shadow_lsb[4], shadow_width[4], value_lsb[4], value_width[4];
+  int64_t value = shadow & 0xF;
+  shadow_fields(mem, shadow_lsb, shadow_width);
+  value_fields(value_lsb, value_width);
+  for (int s = 0; s < 4; s++)
+    value |= field(shadow, shadow_lsb[s], shadow_width[s]) << value_lsb[s];
+  return value;
+}
+
+/* What a load gives back for a value: the fields of disabled spares are not recorded */
+int64_t fuse_value_recorded(int mem, int64_t value) {
+  int value_lsb[4], value_width[4];
+  int64_t kept = value & 0xF;
+  value_fields(value_lsb, value_width);
+  for (int s = 0; s < 4; s++) {
+    int width = s < 2 ? fuse_row_bits(mem) : fuse_io_bits(mem);
+    if ((value >> s) & 1) kept |= field(value, value_lsb[s], width) << value_lsb[s];
+  }
+  return kept;
+}
+
+/* CRC */
+static int crc_step(int crc, int bit) {
+  int feedback = ((crc >> 7) & 1) ^ (bit & 1);
+  crc = (crc << 1) & 0xFF;
+  if (feedback) crc ^= FUSE_CRC_POLY;
+  return crc;
+}
+
+/* CRC-8 over count bits, bit 0 first */
+int fuse_crc8(int64_t bits, int count) {
+  int crc = FUSE_CRC_INIT;
+  for (int i = 0; i < count; i++) crc = crc_step(crc, (int)((bits >> i) & 1));
+  return crc;
+}
+
+/* RECORD ENCODING */
+/* Record bits in fuse order, bit 0 first. Returns the length. */
+static int encode(int mem, int64_t value, int64_t *bits) {
+  int value_lsb[4], value_width[4];
+  int64_t out = 1;
+  int length = 1;
+  int crc;
+  value_fields(value_lsb, value_width);
+  out |= (int64_t)(mem & 0x1F) << length;
+  length += 5;
+  out |= (value & 0xF) << length;
+  length += 4;
+  for (int s = 0; s < 4; s++) {
+    int width = s < 2 ? fuse_row_bits(mem) : fuse_io_bits(mem);
+    if (!((value >> s) & 1)) continue;
+    out |= field(value, value_lsb[s], width) << length;
+    length += width;
+  }
+  crc = fuse_crc8(out, length);
+  for (int i = 7; i >= 0; i--) {
+    out |= (int64_t)((crc >> i) & 1) << length;
+    length++;
+  }
+  *bits = out;
+  return length;
+}
+
+int fuse_record_length(int mem, int64_t value) {
+  int64_t bits;
+  return encode(mem, value, &bits);
+}
+
+int64_t fuse_record_bits(int mem, int64_t value) {
+  int64_t bits;
+  encode(mem, value, &bits);
+  return bits;
+}
+
+/* IMAGE */
+static int image_bit(const uint32_t *words, int k) { return (int)((words[k / 32] >> (k % 32)) & 1); }
+
+static void image_set(uint32_t *words, int k) { words[k / 32] |= (uint32_t)1 << (k % 32); }
+
+void fuse_image_clear(void) {
+  memset(image, 0, sizeof image);
+  cursor = 0;
+}
+
+void fuse_image_set_word(int word, int value) {
+  if (word >= 0 && word < FUSE_WORDS) image[word] = (uint32_t)value;
+}
+
+int fuse_image_word(int word) { return (word >= 0 && word < FUSE_WORDS) ? (int)image[word] : 0; }
+
+int fuse_image_bit(int k) { return (k >= 0 && k < FUSE_BITS) ? image_bit(image, k) : 0; }
+
+void fuse_image_set_bit(int k, int value) {
+  if (k < 0 || k >= FUSE_BITS) return;
+  if (value)
+    image_set(image, k);
+  else
+    image[k / 32] &= ~((uint32_t)1 << (k % 32));
+}
+
+int fuse_image_cursor(void) { return cursor; }
+
+void fuse_image_seek(int position) { cursor = position; }
+
+/* Writes count raw bits at the cursor. Returns -1, writing nothing, where they do not fit. */
+int fuse_image_append_raw(int64_t bits, int count) {
+  if (cursor < 0 || cursor + count > FUSE_BITS) return -1;
+  for (int i = 0; i < count; i++) fuse_image_set_bit(cursor + i, (int)((bits >> i) & 1));
+  cursor += count;
+  return 0;
+}
+
+/* A record of a memory for a value in repair value format */
+int fuse_image_append(int mem, int64_t value) {
+  int64_t bits;
+  int length = encode(mem, value, &bits);
+  return fuse_image_append_raw(bits, length);
+}
+
+int fuse_image_append_skip(void) { return fuse_image_append_raw(0x3F, FUSE_SKIP_BITS); }
+
+/* PARSE */
+static int64_t read_bits(const uint32_t *words, int position, int count) {
+  int64_t bits = 0;
+  for (int i = 0; i < count; i++) bits |= (int64_t)image_bit(words, position + i) << i;
+  return bits;
+}
+
+static void parse_words(const uint32_t *words) {
+  int position = 0;
+  need_table();
+  record_count = 0;
+  parse_error = FUSE_OK;
+  for (int m = 0; m < FUSE_MEMS; m++) loaded[m] = 0;
+  while (position < FUSE_BITS) {
+    fuse_record_t *record = &records[record_count];
+    int index;
+    int enables;
+    int length;
+    int64_t value;
+    int value_lsb[4], value_width[4];
+    if (!image_bit(words, position)) break;
+    if (position + 6 > FUSE_BITS) {
+      parse_error = FUSE_ERROR_PAST_END;
+      break;
+    }
+    index = (int)read_bits(words, position + 1, 5);
+    if (index == FUSE_SKIP_INDEX) {
+      record->start = position;
+      record->length = FUSE_SKIP_BITS;
+      record->kind = FUSE_KIND_SKIP;
+      record->mem = FUSE_SKIP_INDEX;
+      record->value = 0;
+      record_count++;
+      position += FUSE_SKIP_BITS;
+      continue;
+    }
+    if (index >= FUSE_MEMS) {
+      parse_error = FUSE_ERROR_INDEX;
+      break;
+    }
+    if (position + 10 > FUSE_BITS) {
+      parse_error = FUSE_ERROR_PAST_END;
+      break;
+    }
+    enables = (int)read_bits(words, position + 6, 4);
+    length = 10;
+    value = enables;
+    value_fields(value_lsb, value_width);
+    for (int s = 0; s < 4; s++) {
+      int width = s < 2 ? row_bits[index] : io_bits[index];
+      if (!((enables >> s) & 1)) continue;
+      if (position + length + width > FUSE_BITS) {
+        length = FUSE_BITS;
+        break;
+      }
+      value |= read_bits(words, position + length, width) << value_lsb[s];
+      length += width;
+    }
+    if (position + length + 8 > FUSE_BITS) {
+      parse_error = FUSE_ERROR_PAST_END;
+      break;
+    }
+    {
+      int crc = fuse_crc8(read_bits(words, position, length), length);
+      int stored = 0;
+      for (int i = 0; i < 8; i++) stored = (stored << 1) | image_bit(words, position + length + i);
+      if (crc != stored) {
+        parse_error = FUSE_ERROR_CRC;
+        break;
+      }
+    }
+    length += 8;
+    record->start = position;
+    record->length = length;
+    record->kind = FUSE_KIND_GOOD;
+    record->mem = index;
+    record->value = value;
+    record_count++;
+    loaded[index] = value;
+    position += length;
+  }
+  parse_end = position;
+}
+
+/* Parses the image. Returns the number of records found, skip records included. */
+int fuse_parse(void) {
+  parse_words(image);
+  return record_count;
+}
+
+/* 0 none, 1 CRC mismatch, 2 invalid index, 3 record past the end */
+int fuse_parse_error(void) { return parse_error; }
+
+int fuse_load_error(void) { return parse_error != FUSE_OK; }
+
+int fuse_used(void) { return parse_end; }
+
+int fuse_record_count(void) { return record_count; }
+
+int fuse_record_start(int i) { return (i >= 0 && i < record_count) ? records[i].start : -1; }
+
+int fuse_record_skip(int i) {
+  return (i >= 0 && i < record_count) ? records[i].kind == FUSE_KIND_SKIP : 0;
+}
+
+int fuse_record_mem(int i) { return (i >= 0 && i < record_count) ? records[i].mem : -1; }
+
+int64_t fuse_record_value(int i) { return (i >= 0 && i < record_count) ? records[i].value : 0; }
+
+/* Value of each memory after the load, in repair value format */
+int64_t fuse_loaded_value(int mem) { return (mem >= 0 && mem < FUSE_MEMS) ? loaded[mem] : 0; }
+
+/* Repair chain after the load, 32 bits a word, chain position 0 in bit 0 of word 0 */
+int fuse_chain_word(int word) {
+  uint32_t bits = 0;
+  int position = 0;
+  for (int m = 0; m < FUSE_MEMS; m++) {
+    int width = fuse_shadow_bits(m);
+    int64_t shadow = fuse_value_to_shadow(m, loaded[m]);
+    for (int b = 0; b < width; b++, position++) {
+      if (position / 32 == word && ((shadow >> b) & 1)) bits |= (uint32_t)1 << (position % 32);
+    }
+  }
+  return (int)bits;
+}
+
+/* PROGRAM */
+void fuse_program_clear(void) {
+  for (int m = 0; m < FUSE_MEMS; m++) {
+    pending[m] = 0;
+    pending_value[m] = 0;
+  }
+}
+
+/* Marks a memory unfused with its shadow value in repair value format */
+void fuse_program_set(int mem, int64_t value) {
+  if (mem < 0 || mem >= FUSE_MEMS) return;
+  pending[mem] = 1;
+  pending_value[mem] = value;
+}
+
+/* Bits a Program of the pending memories needs after a list end, skip cover included */
+static int program_plan(int list_end, int *skips) {
+  int last = -1;
+  int bits;
+  for (int k = list_end; k < FUSE_BITS; k++)
+    if (image_bit(image, k)) last = k;
+  *skips = last < 0 ? 0 : (last - list_end + FUSE_SKIP_BITS) / FUSE_SKIP_BITS;
+  bits = *skips * FUSE_SKIP_BITS;
+  for (int m = 0; m < FUSE_MEMS; m++)
+    if (pending[m]) bits += fuse_record_length(m, pending_value[m]);
+  return bits;
+}
+
+/* Expected result of a Program from a list end on the current image: 0 or 2 (fuse-full).
+   The expected image takes the records in increasing memory order. */
+int fuse_program(int list_end) {
+  int bits;
+  int any = 0;
+  int position;
+  need_table();
+  memcpy(before, image, sizeof image);
+  memcpy(expected, image, sizeof image);
+  program_start = list_end;
+  program_skips = 0;
+  program_end = list_end;
+  for (int m = 0; m < FUSE_MEMS; m++) any |= pending[m];
+  if (!any) return 0;
+  bits = program_plan(list_end, &program_skips);
+  if (list_end + bits > FUSE_BITS) {
+    program_skips = 0;
+    return 2;
+  }
+  position = list_end;
+  for (int s = 0; s < program_skips; s++)
+    for (int i = 0; i < FUSE_SKIP_BITS; i++) image_set(expected, position++);
+  for (int m = 0; m < FUSE_MEMS; m++) {
+    int64_t record;
+    int length;
+    if (!pending[m]) continue;
+    length = encode(m, pending_value[m], &record);
+    for (int i = 0; i < length; i++, position++)
+      if ((record >> i) & 1) image_set(expected, position);
+  }
+  program_end = position;
+  return 0;
+}
+
+int fuse_program_word(int word) {
+  return (word >= 0 && word < FUSE_WORDS) ? (int)expected[word] : 0;
+}
+
+int fuse_program_skips(void) { return program_skips; }
+
+int fuse_program_end(void) { return program_end; }
+
+const char *fuse_message(void) { return message; }
+
+/* Checks the image against the last fuse_program: the old list and leftover bits kept, the
+   skip cover, then exactly one record per pending memory in any order, and nothing after.
+   Returns 0, or 1 with fuse_message telling what differs. */
+int fuse_program_compare(void) {
+  int position = program_start;
+  int seen[FUSE_MEMS] = {0};
+  message[0] = 0;
+  for (int k = 0; k < FUSE_BITS; k++) {
+    if (image_bit(before, k) && !image_bit(image, k)) {
+      snprintf(message, sizeof message, "bit %d was set and reads 0", k);
+      return 1;
+    }
+    if (k < program_start && image_bit(image, k) != image_bit(before, k)) {
+      snprintf(message, sizeof message, "bit %d in the old list changed", k);
+      return 1;
+    }
+  }
+  for (int s = 0; s < program_skips; s++) {
+    if (read_bits(image, position, FUSE_SKIP_BITS) != 0x3F) {
+      snprintf(message, sizeof message, "skip record %d at bit %d reads %llx", s, position,
+               (unsigned long long)read_bits(image, position, FUSE_SKIP_BITS));
+      return 1;
+    }
+    position += FUSE_SKIP_BITS;
+  }
+  while (position < program_end) {
+    int matched = -1;
+    for (int m = 0; m < FUSE_MEMS; m++) {
+      int64_t record;
+      int length;
+      if (!pending[m] || seen[m]) continue;
+      length = encode(m, pending_value[m], &record);
+      if (position + length <= FUSE_BITS && read_bits(image, position, length) == record) {
+        matched = m;
+        position += length;
+        break;
+      }
+    }
+    if (matched < 0) {
+      snprintf(message, sizeof message, "no expected record at bit %d (index field %lld)",
+               position, (long long)read_bits(image, position + 1, 5));
+      return 1;
+    }
+    seen[matched] = 1;
+  }
+  for (int m = 0; m < FUSE_MEMS; m++) {
+    if (pending[m] && !seen[m]) {
+      snprintf(message, sizeof message, "memory %d has no record", m);
+      return 1;
+    }
+  }
+  for (int k = program_end; k < FUSE_BITS; k++) {
+    if (image_bit(image, k) != image_bit(before, k)) {
+      snprintf(message, sizeof message, "bit %d past the new end %d is set", k, program_end);
+      return 1;
+    }
+  }
+  return 0;
+}
+
+/* After an interrupted Program: the image parses without error, the old list is intact, and
+   every record after it is a skip record or the record of a pending memory with its value.
+   Returns the number of new records, or -1 with fuse_message set. */
+int fuse_partial_compare(int list_end) {
+  int added = 0;
+  message[0] = 0;
+  parse_words(image);
+  if (parse_error != FUSE_OK) {
+    snprintf(message, sizeof message, "the list does not parse (error %d at bit %d)", parse_error,
+             parse_end);
+    return -1;
+  }
+  if (parse_end < list_end) {
+    snprintf(message, sizeof message, "the list ends at bit %d, before the old end %d", parse_end,
+             list_end);
+    return -1;
+  }
+  for (int i = 0; i < record_count; i++) {
+    const fuse_record_t *record = &records[i];
+    if (record->start < list_end) continue;
+    if (record->kind == FUSE_KIND_SKIP) continue;
+    if (!pending[record->mem] ||
+        fuse_value_recorded(record->mem, pending_value[record->mem]) != record->value) {
+      snprintf(message, sizeof message, "record of memory %d at bit %d is not one that was due",
+               record->mem, record->start);
+      return -1;
+    }
+    added++;
+  }
+  return added;
+}

@@ -1,0 +1,128 @@
+/* Register offsets and field positions of the software header, for the testbench over DPI-C. */
+
+#include <string.h>
+
+#include "../../include/shk_regs.h"
+
+typedef struct {
+  const char *name;
+  unsigned long base;
+  unsigned long stride; /* 0 for a single register */
+  unsigned long count;
+} reg_entry_t;
+
+typedef struct {
+  const char *name;
+  unsigned shift;
+  unsigned long mask;
+} field_entry_t;
+
+#define SINGLE(reg) {#reg, SHK_##reg##_OFFSET, 0UL, 1UL}
+#define ARRAY(reg, count) \
+  {#reg, SHK_##reg##_OFFSET(0), SHK_##reg##_OFFSET(1) - SHK_##reg##_OFFSET(0), count}
+#define FIELD(text, prefix) {text, prefix##_SHIFT, prefix##_MASK}
+
+static const reg_entry_t registers[] = {
+    SINGLE(BUILD),
+    SINGLE(IST_CTRL),
+    SINGLE(IST_STATUS),
+    SINGLE(IST_PROG_ADDR),
+    SINGLE(IST_RESULT_ADDR),
+    SINGLE(IRQ_STATUS),
+    SINGLE(IRQ_ENABLE),
+    SINGLE(FUSE_STATUS),
+    SINGLE(FUSE_CMD),
+    SINGLE(UNFUSED),
+    ARRAY(BIST_STATUS, SHK_NUM_CTRLS),
+    SINGLE(NODE_STATUS),
+    ARRAY(REPAIR_STATUS, SHK_NUM_MEMS),
+    ARRAY(FAILLOG_HEAD, SHK_NUM_CTRLS),
+    ARRAY(FAILLOG_POP, SHK_NUM_CTRLS),
+};
+
+static const field_entry_t fields[] = {
+    FIELD("BUILD.ist_en", SHK_BUILD_IST_EN),
+    FIELD("BUILD.bira_en", SHK_BUILD_BIRA_EN),
+    FIELD("BUILD.compare_en", SHK_BUILD_COMPARE_EN),
+    FIELD("BUILD.latency", SHK_BUILD_LATENCY),
+    FIELD("IST_CTRL.start", SHK_IST_CTRL_START),
+    FIELD("IST_CTRL.lock", SHK_IST_CTRL_LOCK),
+    FIELD("IST_STATUS.busy", SHK_IST_STATUS_BUSY),
+    FIELD("IST_STATUS.done", SHK_IST_STATUS_DONE),
+    FIELD("IST_STATUS.error", SHK_IST_STATUS_ERROR),
+    FIELD("IST_PROG_ADDR.addr", SHK_IST_ADDR),
+    FIELD("IST_RESULT_ADDR.addr", SHK_IST_ADDR),
+    FIELD("IRQ_STATUS.ist_done", SHK_IRQ_IST_DONE),
+    FIELD("IRQ_STATUS.bist_done", SHK_IRQ_BIST_DONE),
+    FIELD("IRQ_STATUS.fuse_done", SHK_IRQ_FUSE_DONE),
+    FIELD("IRQ_ENABLE.ist_done", SHK_IRQ_IST_DONE),
+    FIELD("IRQ_ENABLE.bist_done", SHK_IRQ_BIST_DONE),
+    FIELD("IRQ_ENABLE.fuse_done", SHK_IRQ_FUSE_DONE),
+    FIELD("FUSE_STATUS.load_busy", SHK_FUSE_STATUS_LOAD_BUSY),
+    FIELD("FUSE_STATUS.load_done", SHK_FUSE_STATUS_LOAD_DONE),
+    FIELD("FUSE_STATUS.load_error", SHK_FUSE_STATUS_LOAD_ERROR),
+    FIELD("FUSE_STATUS.apply_busy", SHK_FUSE_STATUS_APPLY_BUSY),
+    FIELD("FUSE_STATUS.program_busy", SHK_FUSE_STATUS_PROGRAM_BUSY),
+    FIELD("FUSE_STATUS.program_done", SHK_FUSE_STATUS_PROGRAM_DONE),
+    FIELD("FUSE_STATUS.program_error", SHK_FUSE_STATUS_PROGRAM_ERROR),
+    FIELD("FUSE_STATUS.fuse_used", SHK_FUSE_STATUS_FUSE_USED),
+    FIELD("FUSE_CMD.apply", SHK_FUSE_CMD_APPLY),
+    FIELD("FUSE_CMD.program", SHK_FUSE_CMD_PROGRAM),
+    FIELD("FUSE_CMD.key", SHK_FUSE_CMD_KEY),
+    {"UNFUSED.memories", 0U, SHK_UNFUSED_MASK},
+    FIELD("BIST_STATUS.busy", SHK_BIST_STATUS_BUSY),
+    FIELD("BIST_STATUS.done", SHK_BIST_STATUS_DONE),
+    FIELD("BIST_STATUS.fail", SHK_BIST_STATUS_FAIL),
+    FIELD("BIST_STATUS.refused", SHK_BIST_STATUS_REFUSED),
+    FIELD("BIST_STATUS.analysis_busy", SHK_BIST_STATUS_ANALYSIS_BUSY),
+    FIELD("NODE_STATUS.fail", SHK_NODE_STATUS_FAIL),
+    FIELD("NODE_STATUS.overrun", SHK_NODE_STATUS_OVERRUN),
+    FIELD("NODE_STATUS.framing", SHK_NODE_STATUS_FRAMING),
+    FIELD("REPAIR_STATUS.status", SHK_REPAIR_STATUS_STATUS),
+    FIELD("REPAIR_STATUS.changed", SHK_REPAIR_STATUS_CHANGED),
+    FIELD("REPAIR_STATUS.unfused", SHK_REPAIR_STATUS_UNFUSED),
+    FIELD("FAILLOG_HEAD.valid", SHK_FAILLOG_HEAD_VALID),
+    FIELD("FAILLOG_HEAD.record", SHK_FAILLOG_HEAD_RECORD),
+    FIELD("FAILLOG_HEAD.count", SHK_FAILLOG_HEAD_COUNT),
+    FIELD("FAILLOG_POP.pop", SHK_FAILLOG_POP_POP),
+};
+
+#define COUNT(array) ((int)(sizeof(array) / sizeof((array)[0])))
+
+/* Byte offset of register name[index], or -1 */
+int regs_offset(const char *name, int index) {
+  for (int i = 0; i < COUNT(registers); i++) {
+    if (strcmp(registers[i].name, name) != 0) continue;
+    if (index < 0 || (unsigned long)index >= registers[i].count) return -1;
+    return (int)(registers[i].base + registers[i].stride * (unsigned long)index);
+  }
+  return -1;
+}
+
+static const field_entry_t *find_field(const char *name) {
+  for (int i = 0; i < COUNT(fields); i++)
+    if (strcmp(fields[i].name, name) == 0) return &fields[i];
+  return 0;
+}
+
+int regs_field_lsb(const char *name) {
+  const field_entry_t *field = find_field(name);
+  return field ? (int)field->shift : -1;
+}
+
+/* Width of a field, -1 if unknown, 0 if the mask does not start at the shift */
+int regs_field_width(const char *name) {
+  const field_entry_t *field = find_field(name);
+  unsigned long bits;
+  int width = 0;
+  if (!field) return -1;
+  bits = field->mask >> field->shift;
+  if (((bits << field->shift) != field->mask) || !(bits & 1UL)) return 0;
+  while (bits & 1UL) {
+    width++;
+    bits >>= 1;
+  }
+  return bits ? 0 : width;
+}
+
+int regs_key(void) { return (int)SHK_FUSE_CMD_KEY; }
