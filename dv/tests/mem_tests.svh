@@ -731,8 +731,11 @@ endtask
 
 // Two collars fail in the same cycles while the FIFO is full, one of them with
 // a stuck I/O, and the last element reads back to back after a direction change.
+// A run without faults gives the gaps that are not pauses.
 task automatic test_hold(input int latency);
   int base = latency == 2 ? 12 : 8;
+  int pauses;
+  int spanning;
   mem_init();
   for (int m = base; m < base + 3; m++) begin
     plan_enable[m]   = 1'b1;
@@ -740,6 +743,10 @@ task automatic test_hold(input int latency);
   end
   plan_element[1][6] = element_value(1'b1, '{OP_R0, OP_R0, OP_R0});
   plan_last[1] = 6;
+  mem_configure(1);
+  mem_run(1, 1'b0);
+  pause_take_quiet(base);
+
   for (int m = base; m < base + 2; m++) begin
     mem_fault(m, FAULT_STUCK, 0, 0, 1);
     mem_fault(m, FAULT_STUCK, 5, 7, 1);
@@ -754,6 +761,8 @@ task automatic test_hold(input int latency);
   if (fifo_depth_seen[1] < FIFO_DEPTH) begin
     tb_error($sformatf("the FIFO never filled (at most %0d records seen)", fifo_depth_seen[1]));
   end
+  pause_count(1, base, 20, pauses, spanning);
+  if (spanning == 0) tb_error("no pause spans a change of address direction");
 endtask
 
 task automatic test_faillog_drain();
