@@ -31,8 +31,8 @@ module shk_mbc
   input  logic [MEMS_PER_CTRL-1:0] i_rec_valid,
   input  fail_read_t [MEMS_PER_CTRL-1:0] i_rec,
   output logic [MEMS_PER_CTRL-1:0] o_rec_take,
-  output record_t o_record,
-  output logic o_record_valid,
+  output record_t o_record,  // record of the last cycle's push
+  output logic o_record_valid,  // push, with the record one cycle later
   input  logic i_record_ready,
 
   // run control
@@ -80,7 +80,8 @@ module shk_mbc
 
   // Records can still arrive a few cycles after the last access (read latency 2,
   // then the latency-2 collar's record register), so the run ends only after
-  // this many cycles without an operation, a hold or a pending record.
+  // this many cycles without an operation, a hold, a pending record or a record
+  // on its way into the FIFO.
   localparam int unsigned QUIET_CYCLES = 4;
   localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES + 1);
 
@@ -139,6 +140,7 @@ module shk_mbc
   logic group_valid_r;  // group_r names a group of this run
   logic [RB_W-1:0] row_bits_r;
   logic [QUIET_W-1:0] quiet_r;
+  logic record_pending;  // taken, not yet written into the FIFO
 
   // SEQUENCE STATE
   logic [ELEMENT_INDEX_W-1:0] element_r;
@@ -153,6 +155,14 @@ module shk_mbc
 
   // NEXT-STATE SIGNALS
   logic advance;
+  logic stepping;  // sequence state takes its step
+  state_e step_state;
+  logic [GROUP_W-1:0] step_group;
+  logic step_group_valid;
+  logic [RB_W-1:0] step_row_bits;
+  logic [ELEMENT_INDEX_W-1:0] step_element;
+  logic [OP_INDEX_W-1:0] step_op_index;
+  logic [INDEX_W-1:0] step_index;
   logic [GROUPS-1:0] groups_present;
   logic [GROUPS-1:0] groups_left;
   logic [GROUPS-1:0] groups_first;
@@ -232,6 +242,7 @@ module shk_mbc
     .o_rec_take(o_rec_take),
     .o_record(o_record),
     .o_record_valid(o_record_valid),
+    .o_record_pending(record_pending),
     .i_record_ready(i_record_ready)
   );
 
@@ -304,94 +315,125 @@ module shk_mbc
     address = address ^ (cfg.xor_mask[INDEX_W-1:0] & index_mask);
   end
 
-  // RUN CONTROL
+  // SEQUENCE STEP
+  // The sequence state once the operation on the bus has issued. Hold arrives late in the
+  // cycle, so it only chooses between this step and the current state.
+  always_comb begin
+    step_state = state_r;
+    step_group = group_r;
+    step_group_valid = group_valid_r;
+    step_row_bits = row_bits_r;
+    step_element = element_r;
+    step_op_index = op_index_r;
+    step_index = index_r;
+
+    unique case (state_r)
+      ST_IDLE: begin
+        if (start && !i_start_block) begin
+          step_state = ST_SELECT;
+          step_group_valid = 1'b0;
+        end
+      end
+
+      ST_SELECT: begin
+        if (|groups_left) begin
+          step_state = ST_SETUP;
+          step_group = next_group;
+          step_group_valid = 1'b1;
+        end else begin
+          step_state = ST_DRAIN;
+        end
+      end
+
+      ST_SETUP: begin
+        step_state = ST_RUN;
+        step_row_bits = next_row_bits;
+        step_element = '0;
+        step_op_index = '0;
+        step_index = cfg.microcode[0][0] ? ~(ALL_ONES << (int'(next_row_bits) + COL_BITS)) : '0;
+      end
+
+      ST_RUN: begin
+        if (!op_last) begin
+          step_op_index = op_index_r + 1'b1;
+        end else if (!index_last) begin
+          step_op_index = '0;
+          step_index = index_step;
+        end else if (!element_last) begin
+          step_op_index = '0;
+          step_element = element_r + 1'b1;
+          step_index = next_down ? index_mask : '0;
+        end else begin
+          step_state = ST_SELECT;
+        end
+      end
+
+      ST_DRAIN: begin
+        if (quiet && (quiet_r == QUIET_W'(QUIET_CYCLES - 1))) begin
+          step_state = ST_IDLE;
+        end
+      end
+
+      default: begin
+        step_state = ST_IDLE;
+      end
+    endcase
+  end
+
+  assign stepping = advance || !(state_r inside {ST_SELECT, ST_SETUP, ST_RUN});
+
+  // SEQUENCE STATE
   always_ff @(posedge clk) begin
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
-      busy_r <= 1'b0;
-      done_r <= 1'b0;
-      refused_r <= 1'b0;
       group_r <= '0;
       group_valid_r <= 1'b0;
       row_bits_r <= '0;
       element_r <= '0;
       op_index_r <= '0;
       index_r <= '0;
-      quiet_r <= '0;
-    end else begin
-      unique case (state_r)
-        ST_IDLE: begin
-          if (start && i_start_block) begin
-            refused_r <= 1'b1;
-          end else if (start) begin
-            state_r <= ST_SELECT;
-            busy_r <= 1'b1;
-            done_r <= 1'b0;
-            refused_r <= 1'b0;
-            group_valid_r <= 1'b0;
-          end
-        end
-
-        ST_SELECT: begin
-          if (advance) begin
-            if (|groups_left) begin
-              state_r <= ST_SETUP;
-              group_r <= next_group;
-              group_valid_r <= 1'b1;
-            end else begin
-              state_r <= ST_DRAIN;
-            end
-          end
-        end
-
-        ST_SETUP: begin
-          if (advance) begin
-            state_r <= ST_RUN;
-            row_bits_r <= next_row_bits;
-            element_r <= '0;
-            op_index_r <= '0;
-            index_r <= cfg.microcode[0][0] ? ~(ALL_ONES << (int'(next_row_bits) + COL_BITS)) : '0;
-          end
-        end
-
-        ST_RUN: begin
-          if (advance) begin
-            if (!op_last) begin
-              op_index_r <= op_index_r + 1'b1;
-            end else if (!index_last) begin
-              op_index_r <= '0;
-              index_r <= index_step;
-            end else if (!element_last) begin
-              op_index_r <= '0;
-              element_r <= element_r + 1'b1;
-              index_r <= next_down ? index_mask : '0;
-            end else begin
-              state_r <= ST_SELECT;
-            end
-          end
-        end
-
-        ST_DRAIN: begin
-          if (!quiet) begin
-            quiet_r <= '0;
-          end else if (quiet_r == QUIET_W'(QUIET_CYCLES - 1)) begin
-            state_r <= ST_IDLE;
-            busy_r <= 1'b0;
-            done_r <= 1'b1;
-            quiet_r <= '0;
-          end else begin
-            quiet_r <= quiet_r + 1'b1;
-          end
-        end
-
-        default: begin
-          state_r <= ST_IDLE;
-        end
-      endcase
+    end else if (stepping) begin
+      state_r <= step_state;
+      group_r <= step_group;
+      group_valid_r <= step_group_valid;
+      row_bits_r <= step_row_bits;
+      element_r <= step_element;
+      op_index_r <= step_op_index;
+      index_r <= step_index;
     end
   end
 
-  assign quiet = !op_valid_r && !o_hold && !(|i_rec_valid);
+  // RUN STATUS
+  always_ff @(posedge clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+      done_r <= 1'b0;
+      refused_r <= 1'b0;
+      quiet_r <= '0;
+    end else begin
+      if ((state_r == ST_IDLE) && start) begin
+        refused_r <= i_start_block;
+        if (!i_start_block) begin
+          busy_r <= 1'b1;
+          done_r <= 1'b0;
+        end
+      end
+
+      if (state_r == ST_DRAIN) begin
+        if (!quiet) begin
+          quiet_r <= '0;
+        end else if (quiet_r == QUIET_W'(QUIET_CYCLES - 1)) begin
+          busy_r <= 1'b0;
+          done_r <= 1'b1;
+          quiet_r <= '0;
+        end else begin
+          quiet_r <= quiet_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign quiet = !op_valid_r && !o_hold && !(|i_rec_valid) && !record_pending;
 
   // OPERATION REGISTER
   always_ff @(posedge clk) begin
@@ -456,7 +498,13 @@ module shk_mbc
     !(o_busy && o_done));
 
   a_record_taken : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_record_valid |-> (o_rec_take[o_record.slot] && i_record_ready));
+    o_record_valid |-> (|o_rec_take && i_record_ready));
+
+  a_record_slot : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_record_valid |=> ($past(o_rec_take) == (MEMS_PER_CTRL'(1) << o_record.slot)));
+
+  a_record_before_done : assert property (@(posedge clk) disable iff (!i_rst_n)
+    (o_record_valid || record_pending) |-> o_busy);
 
   a_idle_quiet : assert property (@(posedge clk) disable iff (!i_rst_n)
     !o_busy |-> !o_op.valid);

@@ -9,31 +9,46 @@ module shk_mbc_arb
   input  logic [MEMS_PER_CTRL-1:0] i_rec_valid,
   input  fail_read_t [MEMS_PER_CTRL-1:0] i_rec,
   output logic [MEMS_PER_CTRL-1:0] o_rec_take,
-  output record_t o_record,
-  output logic o_record_valid,
+  output record_t o_record,  // record of the last cycle's push
+  output logic o_record_valid,  // push, with the record one cycle later
+  output logic o_record_pending,  // record in flight to the FIFO
   input  logic i_record_ready
 );
 
   localparam int unsigned INDEX_W = $clog2(WIDTH);
 
   logic [SLOT_W-1:0] priority_r;  // slot served first
+  logic [MEMS_PER_CTRL-1:0][MEMS_PER_CTRL-1:0] ahead;  // slots served before each slot
   logic [MEMS_PER_CTRL-1:0] request;
-  logic [MEMS_PER_CTRL-1:0] upper;
-  logic [MEMS_PER_CTRL-1:0] candidates;
   logic [MEMS_PER_CTRL-1:0] take;
   logic [SLOT_W-1:0] slot;
   fail_read_t taken;
+  logic picked_valid_r;
+  logic [SLOT_W-1:0] picked_slot_r;
+  logic [ROW_W-1:0] picked_row_r;
+  logic [WIDTH-1:0] picked_bits_r;
   logic [INDEX_W-1:0] first_io;
   logic [INDEX_W-1:0] last_io;
   logic more;
 
+  // ORDER
+  // Slot k is served before slot j when it comes first counting up from the pointer.
+  always_comb begin
+    for (int j = 0; j < MEMS_PER_CTRL; j++) begin
+      for (int k = 0; k < MEMS_PER_CTRL; k++) begin
+        ahead[j][k] = (SLOT_W'(k) - priority_r) < (SLOT_W'(j) - priority_r);
+      end
+    end
+  end
+
   // GRANT
-  // The take is combinational because it feeds the collars' hold in the same cycle.
+  // The take is combinational because it feeds the collars' hold in the same cycle. The order
+  // comes from the pointer alone, so a request passes one AND-OR on its way to the take.
   always_comb begin
     request = i_rec_valid & {MEMS_PER_CTRL{i_record_ready}};
-    upper = request & ~((MEMS_PER_CTRL'(1) << priority_r) - MEMS_PER_CTRL'(1));
-    candidates = (|upper) ? upper : request;
-    take = candidates & (~candidates + MEMS_PER_CTRL'(1));
+    for (int j = 0; j < MEMS_PER_CTRL; j++) begin
+      take[j] = request[j] & ~|(request & ahead[j]);
+    end
   end
 
   // READ SELECT
@@ -48,12 +63,31 @@ module shk_mbc_arb
     end
   end
 
+  // PICKED READ
+  // The read is encoded and written into the FIFO one cycle after the take, to keep the
+  // encoder off the path from the macro outputs. The FIFO counts the record from the push.
+  // The data registers load every cycle, because an enable from the take would be one more
+  // wide fan-out at the end of that path.
+  always_ff @(posedge clk) begin
+    if (!i_rst_n) begin
+      picked_valid_r <= 1'b0;
+    end else begin
+      picked_valid_r <= |take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    picked_slot_r <= slot;
+    picked_row_r <= taken.row;
+    picked_bits_r <= taken.bits[WIDTH-1:0];
+  end
+
   // FAIL ENCODER
   // One encoder serves all collars. Bits above the widest memory are 0.
   shk_mbc_encode #(
     .WIDTH(WIDTH)
   ) u_encode (
-    .i_bits(taken.bits[WIDTH-1:0]),
+    .i_bits(picked_bits_r),
     .o_first(first_io),
     .o_last(last_io),
     .o_more(more)
@@ -70,10 +104,11 @@ module shk_mbc_arb
 
   assign o_rec_take = take;
   assign o_record = '{
-    slot: slot,
-    fault: '{row: taken.row, first_io: IO_W'(first_io), last_io: IO_W'(last_io), more: more}
+    slot: picked_slot_r,
+    fault: '{row: picked_row_r, first_io: IO_W'(first_io), last_io: IO_W'(last_io), more: more}
   };
   assign o_record_valid = |take;
+  assign o_record_pending = picked_valid_r;
 
   // ASSERTIONS
   a_one_take : assert property (@(posedge clk) disable iff (!i_rst_n)
@@ -90,5 +125,12 @@ module shk_mbc_arb
 
   a_failing_read : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_record_valid |-> (taken.bits != '0));
+
+  a_picked_read : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_record_valid |=> o_record_pending && (o_record.slot == $past(slot)) &&
+        (picked_bits_r == $past(taken.bits[WIDTH-1:0])));
+
+  a_picked_failing : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_record_pending |-> (picked_bits_r != '0));
 
 endmodule

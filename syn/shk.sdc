@@ -11,9 +11,12 @@ set_load 0.01 [all_outputs]
 
 # SYSTEM PORTS
 # Cores, clock controllers, the OTP, AXI and APB are synchronous logic on clk
-# with a quarter of the period on each side of the boundary.
-set_input_delay -clock clk -max 3.9 [all_inputs -no_clocks]
-set_input_delay -clock clk -min 0.2 [all_inputs -no_clocks]
+# with a quarter of the period on each side of the boundary. The reset gets no
+# delay here, because its buffer tree is only built in placement, and it is
+# timed from then on.
+set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports i_rst_n]]
+set_input_delay -clock clk -max 3.9 $data_inputs
+set_input_delay -clock clk -min 0.2 $data_inputs
 set_output_delay -clock clk -max 3.9 [all_outputs]
 set_output_delay -clock clk -min -0.2 [all_outputs]
 
