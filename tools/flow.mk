@@ -25,8 +25,7 @@ build/elab/%.log: FORCE
 	fi
 
 # SYNTHESIS
-SYNTH_OPTIONS := --lib $(SLOW_LIB) --lef $(TECH_LEF) --sdc syn/shk.sdc --same-polarity \
-  --threads $(JOBS)
+SYNTH_OPTIONS := --lib $(SLOW_LIB) --lef $(TECH_LEF) --sdc syn/shk.sdc --threads $(JOBS)
 
 build/synth/report.txt: FORCE
 	@mkdir -p $(@D)

@@ -1,31 +1,54 @@
 #!/bin/bash
 set -euo pipefail
+usage="usage: $0 OUT_DIR TOP FILE_LIST --lib LIB --lef TECH_LEF --sdc SDC [--threads N]"
 if [ $# -lt 3 ]; then
-  echo "usage: $0 OUT_DIR TOP FILE_LIST [synthesis options]" >&2
+  echo "$usage" >&2
   exit 1
 fi
 out=$1
 top=$2
 list=$3
 shift 3
+lib=
+lef=
+sdc=
+threads=1
+while [ $# -gt 0 ]; do
+  case $1 in
+    --lib) lib=$2 ;;
+    --lef) lef=$2 ;;
+    --sdc) sdc=$2 ;;
+    --threads) threads=$2 ;;
+    *) echo "$usage" >&2; exit 1 ;;
+  esac
+  shift 2
+done
+if [ -z "$lib" ] || [ -z "$lef" ] || [ -z "$sdc" ]; then
+  echo "$usage" >&2
+  exit 1
+fi
+tools=$(dirname "$0")
 
 # KEPT UNITS
 # Each unit that the design instantiates is kept as its own module, so that its
 # cells can be counted. A unit that is not instantiated yet is reported as not built.
-units="tap cfg pipe node mbc col bira rep ist regs"
+units="tap cfg pipe node mbc col bira bira_engine rep ist regs"
 list_dir=$(dirname "$list")
 files=$(grep -vE '^\s*(#|//|$)' "$list" | sed "s|^|$list_dir/|")
 keep=()
 for unit in $units; do
   if grep -qE "^\s*shk_${unit}(\s|#|$)" $files; then
-    keep+=(--keep "shk_$unit")
+    keep+=("shk_$unit")
   fi
 done
 
 # SYNTHESIS
+# The reports of an earlier run must not stand in for those of this one.
+mkdir -p "$out"
+rm -f "$out"/{results,cells,estimate,worst_path,hold_loop,report}.txt "$out/$top.v"
 log=$out/synth.log
-if ! gatesyn --top "$top" "$@" "${keep[@]}" --stat "$out/cells.txt" -o "$out/$top.v" \
-  -F "$list" >"$log" 2>&1; then
+if ! gatesyn "$tools/synth.tcl" "$out" "$top" "$list" "$lib" "$lef" "$sdc" "$threads" \
+  "${keep[@]}" >"$log" 2>&1; then
   cat "$log"
   echo "synth: FAILED (log in $log)"
   exit 1
@@ -43,11 +66,19 @@ import re
 import sys
 
 out, top = sys.argv[1], sys.argv[2]
+problems = []
+
+def read(name):
+    try:
+        return open(f"{out}/{name}").read()
+    except OSError:
+        problems.append(f"{name} was not written")
+        return ""
 
 # Own cells of every module, without its kept children
 own = {}
 module = None
-for line in open(f"{out}/cells.txt"):
+for line in read("cells.txt").splitlines():
     header = re.match(r"=== (.+?) ===", line)
     if header:
         module = None if header.group(1) == "design hierarchy" else header.group(1)
@@ -57,11 +88,13 @@ for line in open(f"{out}/cells.txt"):
     cell = re.match(r"\s+(\d+)\s+[\d.]+\s+(\S+)\s*$", line)
     if module and cell and cell.group(2) != "cells":
         own[module] += int(cell.group(1))
+if top not in own:
+    problems.append("cells.txt has no count for the top")
 
 # Instances of kept modules in the netlist
 children = {name: [] for name in own}
 module = None
-for line in open(f"{out}/{top}.v"):
+for line in read(f"{top}.v").splitlines():
     start = re.match(r"module (\S+?)\s*\(", line)
     if start:
         module = start.group(1)
@@ -77,10 +110,12 @@ instances = []
 def walk(name, path):
     for instance, child in children[name]:
         full = f"{path}.{instance}" if path else instance
-        instances.append((full, re.sub(r"(__\w+)?(\$\d+)?$", "", child), total(child)))
+        instances.append((full, re.sub(r"(__\w+)?(\$\d+)?$", "", child), own[child]))
         walk(child, full)
-walk(top, "")
+if top in own:
+    walk(top, "")
 
+# Each row counts the unit's own cells, without the kept units inside it.
 rows = [
     ("tap", "shk_tap", None, 400, "estimate"),
     ("cfg top and SIBs", "shk_cfg", None, 600, "estimate"),
@@ -90,7 +125,8 @@ rows = [
     ("collar, controller 0", "shk_col", 0, 600, "limit"),
     ("collar, controller 1", "shk_col", 1, 600, "limit"),
     ("collar, controller 2", "shk_col", 2, 600, "limit"),
-    ("engine", "shk_bira", None, 6000, "estimate"),
+    ("fault FIFO, fail log", "shk_bira", None, None, ""),
+    ("engine", "shk_bira_engine", None, 6000, "estimate"),
     ("rep", "shk_rep", None, 2000, "estimate"),
     ("ist", "shk_ist", None, 4000, "estimate"),
     ("regs", "shk_regs", None, 1200, "estimate"),
@@ -112,16 +148,66 @@ for label, name, ctrl, target, kind in rows:
         result = "OVER " + kind
         over_limit |= kind == "limit"
     lines.append(f"{label:<22} {len(found):>9} {largest:>9} {target or '-':>7}  {result}")
+if top in own:
+    lines += ["", f"whole block: {total(top)} cells"]
 
-log = open(f"{out}/synth.log").read()
+# TIMING
+log = read("synth.log")
 summary = re.findall(r"\[FLOW-040\] (.*)", log)
-lines += ["", f"whole block: {total(top)} cells"] + summary
+clock_met = bool(summary) and " is met" in summary[-1]
+if not summary:
+    problems.append("the log has no clock summary (FLOW-040)")
+lines += summary[-1:]
+
+# Paths of the layout estimate, up to four of each kind
+estimate = read("estimate.txt")
+period = re.search(r"period (\d+\.\d+)", estimate)
+estimated = re.findall(r"^Path from (\S+) to (\S+): .*slack (-?\d+\.\d+)$", estimate, re.M)
+if estimate and not (period and estimated):
+    problems.append("estimate.txt gives no period or no path")
+
+def checked(name):
+    text = read(name)
+    end = re.search(r"^Endpoint (\S+), slack (-?\d+\.\d+)$", text, re.M)
+    start = re.search(r"^Startpoint (\S+),", text, re.M)
+    if not end or not start:
+        problems.append(f"{name} holds no timed path")
+        return None
+    return start.group(1), end.group(1), float(end.group(2))
+
+def margin(slack):
+    return f"{100 * slack / float(period.group(1)):.1f} % of the period" if period else ""
+
+worst = checked("worst_path.txt")
+hold = checked("hold_loop.txt")
+if hold and not (hold[0].startswith("i_mem_rdata") and hold[1].startswith("o_mem_ce")):
+    problems.append("hold_loop.txt does not run from the read data to the enables")
+    hold = None
+hold_estimated = [path for path in estimated
+                  if path[0].startswith("i_mem_rdata") and path[1].startswith("o_mem_ce")]
+
+lines += ["", "Slow corner, layout estimate (as the clock summary above)"]
+if estimated:
+    start, end, slack = min(estimated, key=lambda path: float(path[2]))
+    lines.append(f"  latest path   {float(slack):7.3f} ns  {margin(float(slack))}, {start} to {end}")
+if hold_estimated:
+    start, end, slack = min(hold_estimated, key=lambda path: float(path[2]))
+    lines.append(f"  hold loop     {float(slack):7.3f} ns  {margin(float(slack))}, {start} to {end}")
+else:
+    lines.append("  hold loop     not among the latest paths from ports to ports")
+lines += ["Slow corner, netlist timed with an ideal clock and wires by fan-out, before repair"]
+if worst:
+    lines.append(f"  worst path    {worst[2]:7.3f} ns  {margin(worst[2])}, {worst[0]} to {worst[1]}")
+if hold:
+    lines.append(f"  hold loop     {hold[2]:7.3f} ns  {margin(hold[2])}, {hold[0]} to {hold[1]}")
+
 open(f"{out}/report.txt", "w").write("\n".join(lines) + "\n")
 print("\n".join(lines))
-clock_met = bool(summary) and " is met" in summary[-1]
-if not clock_met:
+for problem in problems:
+    print(f"synth: {problem}")
+if summary and not clock_met:
     print("synth: the clock is not met")
 if over_limit:
     print("synth: a unit is over its cell limit")
-sys.exit(0 if clock_met and not over_limit else 1)
+sys.exit(0 if clock_met and not over_limit and not problems else 1)
 PY
