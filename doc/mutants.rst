@@ -33,15 +33,21 @@ line is gone.
    "M010", "node", "rtl/shk_node.sv:145", "assign take = i_bus.valid && cfg.enable && !framing_r;", "assign take = i_bus.valid && cfg.enable || !framing_r;", "net_six_nodes", "killed"
    "M011", "node", "rtl/shk_node.sv:216", "assign field_base = (phase_r == PH_MASK) ? cfg.mask_offset[OFFSET_W-1:BIT_W]", "assign field_base = (phase_r != PH_MASK) ? cfg.mask_offset[OFFSET_W-1:BIT_W]", "net_six_nodes", "killed"
    "M012", "node", "rtl/shk_node.sv:322", "insert_r <= 1'b0;", "insert_r <= 1'b1;", "net_idle_passthrough", "killed"
-   "M013", "mbc", "rtl/shk_mbc.sv:333", "if (advance) begin", "if (!(advance)) begin", "mem_programmed", "killed"
-   "M014", "mbc", "rtl/shk_mbc.sv:372", "if (!quiet) begin", "if (!(!quiet)) begin", "mem_programmed", "killed"
-   "M015", "mbc", "rtl/shk_mbc.sv:275", "assign row_mask = ~(ALL_ONES << row_bits_r);", "assign row_mask = (ALL_ONES << row_bits_r);", "mem_programmed", "killed"
-   "M016", "mbc", "rtl/shk_mbc.sv:269", "(MEM_TABLE[FIRST+j].row_bits > next_row_bits)) begin", "(MEM_TABLE[FIRST+j].row_bits >= next_row_bits)) begin", "proof", "equivalent"
+   "M014", "mbc", "rtl/shk_mbc.sv:423", "if (!quiet) begin", "if (!(!quiet)) begin", "mem_programmed", "killed"
+   "M015", "mbc", "rtl/shk_mbc.sv:289", "assign row_mask = ~(ALL_ONES << row_bits_r);", "assign row_mask = (ALL_ONES << row_bits_r);", "mem_programmed", "killed"
+   "M016", "mbc", "rtl/shk_mbc.sv:283", "(MEM_TABLE[FIRST+j].row_bits > next_row_bits)) begin", "(MEM_TABLE[FIRST+j].row_bits >= next_row_bits)) begin", "proof", "equivalent"
    "M017", "col", "rtl/shk_col.sv:175", "assign participates = i_op.valid & under_test & (i_op.group == group) &", "assign participates = i_op.valid & under_test | (i_op.group == group) &", "mem_fault_types", "killed"
    "M018", "col", "rtl/shk_col.sv:275", "assign o_hold = compare_stuck | (inside_r & ((record_valid_r & ~i_rec_take) | record_load));", "assign o_hold = compare_stuck | (inside_r & ((record_valid_r & i_rec_take) | record_load));", "mem_hold_lat2", "killed"
    "M019", "col", "rtl/shk_col.sv:166", "assign latency2 = LATENCY2_EN & cfg_value[CFG_LATENCY2];", "assign latency2 = LATENCY2_EN | cfg_value[CFG_LATENCY2];", "mem_fault_types", "killed"
    "M020", "col", "rtl/shk_col.sv:250", "inside_r <= 1'b0;", "inside_r <= 1'b1;", "mem_reset_lat2", "killed"
-   "M021", "bira", "rtl/shk_bira.sv:84", "captured_valid_r <= 1'b0;", "captured_valid_r <= 1'b1;", "mem_faillog_drain", "waived: the flag is loaded at every Capture-DR of its segment, and a pop can only follow such a capture, so its reset value is never read"
-   "M022", "bira", "rtl/shk_bira_fifo.sv:76", "assign o_ready = count_r != FILL_W'(DEPTH);", "assign o_ready = count_r == FILL_W'(DEPTH);", "mem_faillog_drain", "killed"
-   "M023", "bira", "rtl/shk_bira.sv:48", ".RESET(1'b1),", ".RESET(1'b0),", "mem_faillog_drain", "waived: the bit is read-only and loads its constant at every Capture-DR before it can be shifted out, so its reset value is never seen"
-   "M024", "bira", "rtl/shk_bira_fifo.sv:71", ".i_re(1'b1),", ".i_re(1'b0),", "mem_faillog_drain", "killed"
+   "M021", "bira", "rtl/shk_bira.sv:158", "captured_valid_r <= 1'b0;", "captured_valid_r <= 1'b1;", "mem_faillog_drain", "waived: the flag is loaded at every Capture-DR of its segment, and a pop can only follow such a capture, so its reset value is never read"
+   "M024", "bira", "rtl/shk_bira_fifo.sv:77", ".i_re(1'b1),", ".i_re(1'b0),", "mem_faillog_drain", "killed"
+   "M025", "ist", "rtl/shk_ist.sv:433", "end else if (drain_r != '0) begin", "end else if (drain_r == '0) begin", "ist_play_stream", "not run"
+   "M026", "ist", "rtl/shk_ist_fifo.sv:39", "assign o_head_valid = (count_r != '0) & ~fresh_r;", "assign o_head_valid = (count_r != '0) & fresh_r;", "ist_play_stream", "not run"
+   "M027", "ist", "rtl/shk_ist_fetch.sv:89", "& (32'(window_r) + 32'(burst_words) <= WINDOW);", "| (32'(window_r) + 32'(burst_words) <= WINDOW);", "ist_play_stream", "not run"
+   "M028", "regs", "rtl/shk_regs.sv:286", "start_r <= 1'b0;", "start_r <= 1'b1;", "ist_regs", "not run"
+   "M029", "bira_engine", "rtl/shk_bira_engine.sv:176", "if (i_start && i_start_slots[s]) begin", "if (!(i_start && i_start_slots[s])) begin", "engine_random", "not run"
+   "M030", "rep", "rtl/shk_rep_prog.sv:306", "if (ptr_r == FUSE_END) begin", "if (!(ptr_r == FUSE_END)) begin", "fuse_full", "not run"
+   "M031", "rep", "rtl/shk_rep_prog.sv:160", "assign is_start = (encode_r == ENC_HEAD) & (count_r == '0);", "assign is_start = (encode_r == ENC_HEAD) | (count_r == '0);", "fuse_verify_program", "not run"
+   "M032", "rep", "rtl/shk_rep_prog.sv:163", "assign o_walk_step = go & (encode_r == ENC_BODY);", "assign o_walk_step = go | (encode_r == ENC_BODY);", "fuse_verify_program", "not run"
+   "M033", "rep", "rtl/shk_rep_parse.sv:165", "failed = 1'b1;", "failed = 1'b0;", "fuse_load_error", "not run"

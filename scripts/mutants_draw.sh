@@ -16,7 +16,19 @@ table=$root/doc/mutants.rst
 cd "$root"
 
 # UNIT FILES
-files=$(grep -vE '^\s*(#|//|$)' rtl/shk.f | grep -E "^shk_${unit}(_[a-z0-9_]+)?\.sv$" |
+# A unit takes shk_UNIT.sv, shk_UNIT_*.sv and the files named after it in
+# dv/mutants/units.list. Files that a longer listed unit takes are left to it,
+# so bira does not draw from bira_engine.
+units_list=dv/mutants/units.list
+listed=$(sed 's/#.*//' "$units_list" 2>/dev/null | awk 'NF' || true)
+extra=$(awk -v u="$unit" '$1 == u { for (i = 2; i <= NF; i++) print $i }' <<<"$listed")
+others=$(awk -v u="$unit" '$1 != u && index($1, u "_") == 1 {
+  print "^shk_" $1 "(_[a-z0-9_]+)?\\.sv$"
+  for (i = 2; i <= NF; i++) print "^" $i "$"
+}' <<<"$listed")
+files=$(grep -vE '^\s*(#|//|$)' rtl/shk.f |
+  grep -E "^shk_${unit}(_[a-z0-9_]+)?\.sv$|$(printf '^%s$|' $extra)^$" |
+  { if [ -n "$others" ]; then grep -vE "$(paste -sd'|' <<<"$others")"; else cat; fi; } |
   sed 's|^|rtl/|' || true)
 if [ -z "$files" ]; then
   echo "mutants_draw: no file of unit '$unit' in rtl/shk.f" >&2
