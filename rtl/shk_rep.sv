@@ -59,9 +59,16 @@ module shk_rep
   localparam int unsigned BIT_W = $clog2(ROW_W + 1);
   localparam int unsigned WORD_BIT_W = $clog2(OTP_DATA_W);
   localparam int unsigned TABLE_POS_W = FUSE_POS_W - 1;
-  localparam int unsigned PARSE_STEP = 4;
+  // Two bits a cycle halve the parser's logic and add about 220 cycles to the load at OTP
+  // latency 8. Four also works, if the load needs the time.
+  localparam int unsigned PARSE_STEP = 2;
   localparam int unsigned RECORD_HEAD = 6;  // start bit and index ahead of the enables
-  localparam int unsigned SETTLE_CYCLES = 8;  // longest OTP read latency
+  localparam int unsigned ENABLE_BITS = 4;
+  localparam int unsigned LEFT_W = 6;
+  localparam int unsigned WAIT_W = MEM_W;
+  // The wait clears the position table one entry a cycle, and outlasts the longest OTP read
+  // latency (8), so a read taken before the reset has returned.
+  localparam int unsigned SETTLE_CYCLES = NUM_MEMS;
   localparam int unsigned SOLUTION_WAIT = 2;
   localparam logic [LOADER_STATUS_W-1:0] STATUS_COMMANDS = LOADER_STATUS_W'(2'b11);
 
@@ -75,10 +82,11 @@ module shk_rep
   } mode_e;
 
   mode_e mode_r;
-  logic [2:0] wait_r;
+  logic [WAIT_W-1:0] wait_r;
   logic [FUSE_POS_W-1:0] ptr_r;
   logic [FUSE_POS_W-1:0] ptr_nxt;
   logic record_r;  // the memory in pass 2 has a record
+  logic [LEFT_W-1:0] left_r;  // fuse bits the memory in pass 2 still needs
   logic [3:0] enables_r;
   logic [FUSE_POS_W-1:0] fuse_used_r;
   logic load_done_r;
@@ -89,8 +97,7 @@ module shk_rep
   logic fuse_done_r;
   logic fuse_done_set;
 
-  // newest good record of each memory
-  logic [NUM_MEMS-1:0] table_valid_r;
+  // enables position of the newest good record of each memory, 0 for none
   logic [NUM_MEMS-1:0][TABLE_POS_W-1:0] table_pos_r;
 
   logic load_busy;
@@ -222,29 +229,36 @@ module shk_rep
 
   // OTP PORT
   logic otp_flush;
-  logic otp_fetch;
   logic otp_need;
+  logic otp_ahead;
   logic [OTP_ADDR_W-1:0] otp_addr;
-  logic word_valid;
-  logic [OTP_ADDR_W-1:0] word_addr;
+  logic [FUSE_POS_W-1:0] window_pos;
+  logic window_hit;
+  logic [PARSE_STEP-1:0] window_group;
+  logic fuse_bit;
   logic [OTP_DATA_W-1:0] word;
+  logic otp_idle;
   logic prog_valid;
   logic [OTP_ADDR_W-1:0] prog_addr;
   logic [OTP_DATA_W-1:0] prog_data;
   logic prog_done;
   logic word_hit;
-  logic fuse_bit;
 
-  shk_rep_otp u_otp (
+  shk_rep_otp #(
+    .GROUP(PARSE_STEP)
+  ) u_otp (
     .clk(clk),
     .i_rst_n(i_rst_n),
     .i_flush(otp_flush),
-    .i_fetch(otp_fetch),
     .i_need(otp_need),
+    .i_ahead(otp_ahead),
     .i_addr(otp_addr),
-    .o_word_valid(word_valid),
-    .o_word_addr(word_addr),
+    .i_pos(window_pos),
+    .o_hit(window_hit),
+    .o_group(window_group),
+    .o_bit(fuse_bit),
     .o_word(word),
+    .o_idle(otp_idle),
     .i_prog_valid(prog_valid),
     .i_prog_addr(prog_addr),
     .i_prog_data(prog_data),
@@ -258,9 +272,7 @@ module shk_rep
     .i_otp_rdata(i_otp_rdata)
   );
 
-  assign word_hit = word_valid & (word_addr == ptr_r[FUSE_POS_W-2:WORD_BIT_W]) &
-      ~ptr_r[FUSE_POS_W-1];
-  assign fuse_bit = word[ptr_r[WORD_BIT_W-1:0]];
+  assign word_hit = window_hit;
 
   // LOAD PASS 1
   logic parse_take;
@@ -275,12 +287,13 @@ module shk_rep
   assign parse_finish = (mode_r == M_PARSE) & ptr_r[FUSE_POS_W-1];
 
   shk_rep_parse #(
-    .MEM_TABLE(MEM_TABLE)
+    .MEM_TABLE(MEM_TABLE),
+    .STEP(PARSE_STEP)
   ) u_parse (
     .clk(clk),
     .i_rst_n(i_rst_n),
     .i_valid(parse_take),
-    .i_bits(word[{ptr_r[WORD_BIT_W-1:2], 2'b00}+:PARSE_STEP]),
+    .i_bits(window_group),
     .i_pos(ptr_r),
     .i_finish(parse_finish),
     .o_write(parse_write),
@@ -290,33 +303,77 @@ module shk_rep
     .o_used(parse_used)
   );
 
-  always_ff @(posedge clk) begin
-    if (!i_rst_n) begin
-      table_valid_r <= '0;
-    end else if (parse_write) begin
-      table_valid_r[parse_write_mem] <= 1'b1;
-    end
-  end
+  // POSITION TABLE
+  logic table_write;
+  logic [MEM_W-1:0] table_write_mem;
+  logic [TABLE_POS_W-1:0] table_write_pos;
+
+  assign table_write = (mode_r == M_SETTLE) | parse_write;
+  assign table_write_mem = (mode_r == M_SETTLE) ? wait_r : parse_write_mem;
+  assign table_write_pos = (mode_r == M_SETTLE) ? '0 :
+      parse_write_pos + TABLE_POS_W'(RECORD_HEAD);
 
   always_ff @(posedge clk) begin
-    if (parse_write) begin
-      table_pos_r[parse_write_mem] <= parse_write_pos;
+    if (table_write) begin
+      table_pos_r[table_write_mem] <= table_write_pos;
     end
   end
 
   // LOAD PASS 2
   // Each memory takes its enables and enabled fields from its record, and zeros elsewhere.
   logic [MEM_W-1:0] next_mem;
+  logic [TABLE_POS_W-1:0] next_entry;
+  logic next_record;
   logic from_fuse;
   logic load_step;
   logic load_bit;
   logic load_end;
+  logic chain_jump;
+  logic last_enable;
+  logic [3:0] record_enables;
+  logic [LEFT_W-1:0] fields_bits;
+  logic [LEFT_W-1:0] left_nxt;
+  logic [LEFT_W:0] window_span;
 
-  assign next_mem = (mode_r == M_PARSE) ? '0 : walk_mem + 1'b1;
+  assign next_mem = (mode_r == M_PARSE || walk_chain_last) ? '0 : walk_mem + 1'b1;
+  assign next_entry = table_pos_r[next_mem];
+  assign next_record = (next_entry != '0) & ~((mode_r == M_CHAIN) & walk_chain_last);
   assign from_fuse = record_r & ((walk_field == '0) | enables_r[2'(walk_field - 1'b1)]);
   assign load_step = (mode_r == M_CHAIN) & (~from_fuse | word_hit);
   assign load_bit = from_fuse & fuse_bit;
   assign load_end = load_step & walk_chain_last;
+  assign chain_jump = ((mode_r == M_PARSE) & ptr_r[FUSE_POS_W-1]) | (load_step & walk_mem_last);
+  assign last_enable = (walk_field == '0) & (walk_bit == BIT_W'(3));
+  assign record_enables = {fuse_bit, enables_r[2:0]};
+
+  // Bits of the enabled fields, once the last enable bit is read
+  always_comb begin
+    logic [LEFT_W-1:0] rows;
+    logic [LEFT_W-1:0] ios;
+    rows = '0;
+    ios = '0;
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      if (walk_mem == MEM_W'(m)) begin
+        rows = LEFT_W'(MEM_TABLE[m].row_bits);
+        ios = LEFT_W'(io_bits(MEM_TABLE[m]));
+      end
+    end
+    fields_bits = (record_enables[0] ? rows : '0) + (record_enables[1] ? rows : '0) +
+        (record_enables[2] ? ios : '0) + (record_enables[3] ? ios : '0);
+  end
+
+  // The fuse bits the current memory still needs decide which words are read, so the
+  // load reads no word it does not use and ends with no read outstanding.
+  always_comb begin
+    left_nxt = left_r;
+    if (chain_jump) begin
+      left_nxt = next_record ? LEFT_W'(ENABLE_BITS) : '0;
+    end else if (load_step && from_fuse) begin
+      left_nxt = last_enable ? fields_bits : left_r - 1'b1;
+    end
+  end
+
+  assign window_span = (LEFT_W + 1)'(ptr_nxt[WORD_BIT_W-1:0]) + (LEFT_W + 1)'(left_nxt);
 
   // APPLY
   // The engine shows a slot's solution two cycles after the slot is set, so a memory that
@@ -329,7 +386,7 @@ module shk_rep
   logic [$clog2(REPAIR_W)-1:0] solution_index;
 
   assign replace = i_changed[walk_mem];
-  assign apply_step = apply_busy & ~(replace & walk_mem_first & (wait_r != 3'(SOLUTION_WAIT)));
+  assign apply_step = apply_busy & ~(replace & walk_mem_first & (wait_r != WAIT_W'(SOLUTION_WAIT)));
   assign apply_end = apply_step & walk_chain_last;
   assign solution = i_solution[walk_mem[MEM_W-1:SLOT_W]];
   assign o_apply_active = apply_busy;
@@ -358,15 +415,13 @@ module shk_rep
   logic prog_walk_clear;
   logic prog_walk_step;
   logic prog_flush;
-  logic prog_fetch;
   logic prog_need;
+  logic prog_ahead;
   logic [OTP_ADDR_W-1:0] prog_read_addr;
+  logic [FUSE_POS_W-1:0] prog_pos;
   logic prog_end;
   program_error_e prog_error;
   logic [FUSE_POS_W-1:0] prog_new_end;
-  // verilator lint_off UNUSEDSIGNAL
-  logic prog_busy;
-  // verilator lint_on UNUSEDSIGNAL
 
   shk_rep_prog u_prog (
     .clk(clk),
@@ -383,17 +438,17 @@ module shk_rep
     .i_chain_last(walk_chain_last),
     .i_chain_bit(i_chain_so),
     .o_flush(prog_flush),
-    .o_fetch(prog_fetch),
     .o_need(prog_need),
+    .o_ahead(prog_ahead),
     .o_addr(prog_read_addr),
-    .i_word_valid(word_valid),
-    .i_word_addr(word_addr),
+    .o_pos(prog_pos),
+    .i_hit(window_hit),
+    .i_bit(fuse_bit),
     .i_word(word),
     .o_prog_valid(prog_valid),
     .o_prog_addr(prog_addr),
     .o_prog_data(prog_data),
     .i_prog_done(prog_done),
-    .o_busy(prog_busy),
     .o_done(prog_end),
     .o_error(prog_error),
     .o_new_end(prog_new_end)
@@ -402,41 +457,39 @@ module shk_rep
   // WINDOW ADDRESS
   always_comb begin
     ptr_nxt = ptr_r;
-    otp_fetch = 1'b0;
     otp_need = 1'b0;
-    otp_flush = prog_flush;
-    otp_addr = '0;
+    otp_ahead = 1'b0;
     unique case (mode_r)
-      M_PARSE: begin
-        otp_fetch = 1'b1;
-        if (ptr_r[FUSE_POS_W-1]) begin
-          if (table_valid_r[0]) begin
-            ptr_nxt = FUSE_POS_W'(table_pos_r[0]) + FUSE_POS_W'(RECORD_HEAD);
+      M_PARSE, M_CHAIN: begin
+        if (chain_jump) begin
+          if (next_record) begin
+            ptr_nxt = FUSE_POS_W'(next_entry);
           end
         end else if (parse_take) begin
           ptr_nxt = ptr_r + FUSE_POS_W'(PARSE_STEP);
-        end
-      end
-      M_CHAIN: begin
-        otp_fetch = 1'b1;
-        if (load_step && walk_mem_last) begin
-          if (table_valid_r[next_mem]) begin
-            ptr_nxt = FUSE_POS_W'(table_pos_r[next_mem]) + FUSE_POS_W'(RECORD_HEAD);
-          end
         end else if (load_step && from_fuse) begin
           ptr_nxt = ptr_r + 1'b1;
+        end
+        if (mode_r == M_PARSE && !ptr_r[FUSE_POS_W-1]) begin
+          otp_need = ~ptr_nxt[FUSE_POS_W-1];
+          otp_ahead = 1'b1;
+        end else begin
+          otp_need = left_nxt != '0;
+          otp_ahead = window_span > (LEFT_W + 1)'(OTP_DATA_W);
         end
       end
       default: ;
     endcase
-    otp_need = otp_fetch & ~ptr_nxt[FUSE_POS_W-1];
     otp_addr = ptr_nxt[FUSE_POS_W-2:WORD_BIT_W];
     if (mode_r == M_PROGRAM) begin
-      otp_fetch = prog_fetch;
       otp_need = prog_need;
+      otp_ahead = prog_ahead;
       otp_addr = prog_read_addr;
     end
   end
+
+  assign otp_flush = prog_flush;
+  assign window_pos = (mode_r == M_PROGRAM) ? prog_pos : ptr_r;
 
   // CONTROL
   always_ff @(posedge clk) begin
@@ -445,6 +498,7 @@ module shk_rep
       wait_r <= '0;
       ptr_r <= '0;
       record_r <= 1'b0;
+      left_r <= '0;
       enables_r <= '0;
       fuse_used_r <= '0;
       load_done_r <= 1'b0;
@@ -455,12 +509,13 @@ module shk_rep
       fuse_done_r <= 1'b0;
     end else begin
       ptr_r <= ptr_nxt;
+      left_r <= left_nxt;
       fuse_done_r <= fuse_done_set;
 
       unique case (mode_r)
         M_SETTLE: begin
           wait_r <= wait_r + 1'b1;
-          if (wait_r == 3'(SETTLE_CYCLES - 1)) begin
+          if (wait_r == WAIT_W'(SETTLE_CYCLES - 1)) begin
             mode_r <= M_PARSE;
             wait_r <= '0;
           end
@@ -469,7 +524,7 @@ module shk_rep
         M_PARSE: begin
           if (ptr_r[FUSE_POS_W-1]) begin
             mode_r <= M_CHAIN;
-            record_r <= table_valid_r[0];
+            record_r <= next_record;
           end
         end
 
@@ -478,7 +533,7 @@ module shk_rep
             enables_r[walk_bit[1:0]] <= fuse_bit;
           end
           if (load_step && walk_mem_last) begin
-            record_r <= table_valid_r[next_mem];
+            record_r <= next_record;
           end
           if (load_end) begin
             mode_r <= M_IDLE;
@@ -581,5 +636,11 @@ module shk_rep
     apply_busy |-> !(|i_ctrl_busy) && !(|i_analysis_busy));
   a_table_write_in_pass1 : assert property (@(posedge clk) disable iff (!i_rst_n)
     parse_write |-> mode_r == M_PARSE);
+  a_fuse_bit_counted : assert property (@(posedge clk) disable iff (!i_rst_n)
+    mode_r == M_CHAIN && from_fuse |-> left_r != '0);
+  a_load_ends_quiet : assert property (@(posedge clk) disable iff (!i_rst_n)
+    load_end |-> otp_idle && !otp_need ##1 !o_otp_req);
+  a_otp_only_when_busy : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_otp_req |-> load_busy || program_busy);
 
 endmodule

@@ -1,10 +1,10 @@
-// Fuse record parser of the power-on load, four fuse bits a cycle.
+// Fuse record parser of the power-on load, one group of fuse bits a cycle.
 module shk_rep_parse
   import shk_pkg::*;
 #(
   parameter mem_table_t MEM_TABLE = MEM_TABLE_DEFAULT,
-  localparam int unsigned MEM_W = $clog2(NUM_MEMS),
-  localparam int unsigned STEP = 4
+  parameter int unsigned STEP = 2,  // 2 or 4
+  localparam int unsigned MEM_W = $clog2(NUM_MEMS)
 ) (
   input  logic clk,
   input  logic i_rst_n,
@@ -74,7 +74,7 @@ module shk_rep_parse
   end
 
   // BIT STEPS
-  // The record fields are walked one bit at a time, unrolled four times. Records are at
+  // The record fields are walked one bit at a time, unrolled over the group. Records are at
   // least 18 bits long, so at most one good record ends in a group.
   localparam int unsigned LOW_W = $clog2(STEP);
 

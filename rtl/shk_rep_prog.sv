@@ -1,4 +1,4 @@
-// Fuse Program: end scan, skip records, record writes from the rotating chain, read-back.
+// Fuse Program: end scan, skip records and record writes from the rotating chain.
 module shk_rep_prog
   import shk_pkg::*;
 #(
@@ -23,11 +23,12 @@ module shk_rep_prog
 
   // OTP window and programming
   output logic o_flush,
-  output logic o_fetch,
   output logic o_need,
+  output logic o_ahead,
   output logic [OTP_ADDR_W-1:0] o_addr,
-  input  logic i_word_valid,
-  input  logic [OTP_ADDR_W-1:0] i_word_addr,
+  output logic [FUSE_POS_W-1:0] o_pos,
+  input  logic i_hit,
+  input  logic i_bit,
   input  logic [OTP_DATA_W-1:0] i_word,
   output logic o_prog_valid,
   output logic [OTP_ADDR_W-1:0] o_prog_addr,
@@ -35,7 +36,6 @@ module shk_rep_prog
   input  logic i_prog_done,
 
   // result
-  output logic o_busy,
   output logic o_done,  // one cycle
   output program_error_e o_error,  // with o_done
   output logic [FUSE_POS_W-1:0] o_new_end
@@ -43,6 +43,7 @@ module shk_rep_prog
 
   localparam logic [FUSE_POS_W-1:0] FUSE_END = FUSE_POS_W'(FUSE_BITS);
   localparam int unsigned WORD_BIT_W = $clog2(OTP_DATA_W);
+  localparam int unsigned START_W = FUSE_POS_W - 1;
   localparam logic [WORD_BIT_W-1:0] WORD_LAST = '1;
   localparam int unsigned SKIP_BITS = 6;
   localparam logic [7:0] CRC_POLY = 8'h07;
@@ -53,9 +54,8 @@ module shk_rep_prog
     PH_SCAN,  // find the last set bit after the list end
     PH_SIZE,  // count the new records
     PH_SKIP,  // skip records, last word first
-    PH_WRITE,  // records, start bit last
-    PH_CHECK_SKIP,  // read back the skip records
-    PH_CHECK  // read back the records
+    PH_WRITE,  // records, each start bit after its record
+    PH_GATE  // the bit at the old list end
   } phase_e;
 
   typedef enum logic [2:0] {
@@ -68,8 +68,8 @@ module shk_rep_prog
 
   typedef enum logic [1:0] {
     FL_NONE,
-    FL_WORD,
-    FL_START
+    FL_PROGRAM,
+    FL_VERIFY  // read the word back
   } flush_e;
 
   phase_e phase_r;
@@ -80,8 +80,6 @@ module shk_rep_prog
   logic [2:0] six_nxt;
   logic [FUSE_POS_W-1:0] skip_end_r;
   logic [FUSE_POS_W-1:0] skip_end_nxt;
-  logic [FUSE_POS_W-1:0] new_end_r;
-  logic [FUSE_POS_W-1:0] new_end_nxt;
   logic full_r;
   logic full_nxt;
   logic mismatch_r;
@@ -94,8 +92,8 @@ module shk_rep_prog
   logic [OTP_ADDR_W-1:0] flush_word_nxt;
   logic start_pending_r;
   logic start_pending_nxt;
-  logic [FUSE_POS_W-1:0] record_start_r;
-  logic [FUSE_POS_W-1:0] record_start_nxt;
+  logic [START_W-1:0] record_start_r;
+  logic [START_W-1:0] record_start_nxt;
 
   encode_e encode_r;
   encode_e encode_nxt;
@@ -108,19 +106,19 @@ module shk_rep_prog
   logic chain_done_r;
   logic chain_done_nxt;
 
-  logic bit_ready;
-  logic fuse_bit;
   logic unfused;
   logic want;
   logic encode_bit;
   logic hold;
-  logic miss;
   logic go;
   logic emit;
   logic is_start;
   logic record_end;
   logic encode_done;
   logic encode_start;
+  logic word_end;
+  logic word_ok;
+  logic word_bad;
   logic set_bit;
   logic [WORD_BIT_W-1:0] set_index;
   logic finish;
@@ -129,10 +127,6 @@ module shk_rep_prog
   function automatic logic [7:0] crc_step(input logic [7:0] crc, input logic data);
     return {crc[6:0], 1'b0} ^ ((crc[7] ^ data) ? CRC_POLY : 8'h00);
   endfunction
-
-  assign bit_ready = i_word_valid & (i_word_addr == ptr_r[FUSE_POS_W-2:WORD_BIT_W]) &
-      ~ptr_r[FUSE_POS_W-1];
-  assign fuse_bit = i_word[ptr_r[WORD_BIT_W-1:0]];
 
   // RECORD ENCODER
   // The chain rotates once. An unfused memory gets its start bit and index before its
@@ -161,8 +155,7 @@ module shk_rep_prog
   end
 
   assign hold = (phase_r == PH_WRITE) & (flush_r != FL_NONE);
-  assign miss = (phase_r == PH_CHECK) & ~bit_ready;
-  assign go = (encode_r != ENC_IDLE) & ~hold & ~(want & miss);
+  assign go = (encode_r != ENC_IDLE) & ~hold;
   assign emit = go & want;
   assign is_start = (encode_r == ENC_HEAD) & (count_r == '0);
   assign record_end = emit & (encode_r == ENC_TAIL) & (count_r == 3'd7);
@@ -222,13 +215,19 @@ module shk_rep_prog
     end
   end
 
+  // WORD PROGRAM AND READ-BACK
+  // Every programmed word is read back at once, and each bit set in it must read 1.
+  assign word_end = ptr_r[WORD_BIT_W-1:0] == WORD_LAST;
+  assign word_bad = (flush_r == FL_VERIFY) & i_hit & |(data_r & ~i_word);
+  assign word_ok = ((flush_r == FL_PROGRAM) & (data_r == '0)) |
+      ((flush_r == FL_VERIFY) & i_hit & ~word_bad);
+
   // SEQUENCE
   always_comb begin
     phase_nxt = phase_r;
     ptr_nxt = ptr_r;
     six_nxt = six_r;
     skip_end_nxt = skip_end_r;
-    new_end_nxt = new_end_r;
     full_nxt = full_r;
     mismatch_nxt = mismatch_r;
     flush_nxt = flush_r;
@@ -244,20 +243,33 @@ module shk_rep_prog
     o_flush = 1'b0;
     o_prog_valid = 1'b0;
 
-    // word programming, a word without set bits is passed over
-    if (flush_r != FL_NONE) begin
-      o_prog_valid = data_r != '0;
-      if (i_prog_done || data_r == '0) begin
-        data_nxt = '0;
-        flush_nxt = FL_NONE;
-        if (start_pending_r) begin
-          flush_nxt = FL_START;
-          flush_word_nxt = record_start_r[FUSE_POS_W-2:WORD_BIT_W];
-          start_pending_nxt = 1'b0;
-          set_bit = 1'b1;
-          set_index = record_start_r[WORD_BIT_W-1:0];
+    unique case (flush_r)
+      FL_PROGRAM: begin
+        o_prog_valid = data_r != '0;
+        if (i_prog_done) begin
+          flush_nxt = FL_VERIFY;
+          o_flush = 1'b1;
         end
       end
+      FL_VERIFY: begin
+        if (word_bad) begin
+          mismatch_nxt = 1'b1;
+          start_pending_nxt = 1'b0;
+        end
+      end
+      default: ;
+    endcase
+
+    if (word_ok || word_bad) begin
+      data_nxt = '0;
+      flush_nxt = FL_NONE;
+    end
+    if (start_pending_r && (word_ok || flush_r == FL_NONE)) begin
+      flush_nxt = FL_PROGRAM;
+      flush_word_nxt = record_start_r[START_W-1:WORD_BIT_W];
+      start_pending_nxt = 1'b0;
+      set_bit = 1'b1;
+      set_index = record_start_r[WORD_BIT_W-1:0];
     end
 
     unique case (phase_r)
@@ -279,9 +291,9 @@ module shk_rep_prog
           encode_start = 1'b1;
           ptr_nxt = skip_end_r;
           full_nxt = skip_end_r > FUSE_END;
-        end else if (bit_ready) begin
+        end else if (i_hit) begin
           // A set bit at or after the list end is covered up to the next skip boundary.
-          if (fuse_bit) begin
+          if (i_bit) begin
             skip_end_nxt = ptr_r + FUSE_POS_W'(SKIP_BITS) - FUSE_POS_W'(six_r);
           end
           six_nxt = (six_r == 3'(SKIP_BITS - 1)) ? '0 : six_r + 1'b1;
@@ -298,7 +310,6 @@ module shk_rep_prog
           end
         end
         if (encode_done) begin
-          new_end_nxt = ptr_r;
           if (full_r) begin
             finish = 1'b1;
             finish_error = PROG_FUSE_FULL;
@@ -317,15 +328,18 @@ module shk_rep_prog
       end
 
       PH_SKIP: begin
-        if (flush_r == FL_NONE && !start_pending_r) begin
-          set_bit = (ptr_r >= i_fuse_used) & (ptr_r < skip_end_r);
-          if (ptr_r[WORD_BIT_W-1:0] == WORD_LAST) begin
-            flush_nxt = FL_WORD;
+        if (flush_r == FL_NONE) begin
+          set_bit = (ptr_r > i_fuse_used) & (ptr_r < skip_end_r);
+          if (word_end) begin
+            flush_nxt = FL_PROGRAM;
             flush_word_nxt = ptr_r[FUSE_POS_W-2:WORD_BIT_W];
           end else begin
             ptr_nxt = ptr_r + 1'b1;
           end
-        end else if (flush_nxt == FL_NONE) begin
+        end else if (word_bad) begin
+          finish = 1'b1;
+          finish_error = PROG_MISMATCH;
+        end else if (word_ok) begin
           if (ptr_r[FUSE_POS_W-1:WORD_BIT_W] == i_fuse_used[FUSE_POS_W-1:WORD_BIT_W]) begin
             phase_nxt = PH_WRITE;
             encode_start = 1'b1;
@@ -336,44 +350,42 @@ module shk_rep_prog
         end
       end
 
+      // After a mismatch the chain still completes its turn, with nothing written.
       PH_WRITE: begin
         if (emit) begin
-          set_bit = encode_bit & ~is_start;
           ptr_nxt = ptr_r + 1'b1;
           if (is_start) begin
-            record_start_nxt = ptr_r;
+            record_start_nxt = ptr_r[START_W-1:0];
           end
-          if (record_end || ptr_r[WORD_BIT_W-1:0] == WORD_LAST) begin
-            flush_nxt = FL_WORD;
-            flush_word_nxt = ptr_r[FUSE_POS_W-2:WORD_BIT_W];
-            start_pending_nxt = record_end;
+          if (!mismatch_r) begin
+            set_bit = encode_bit & ~is_start;
+            if (record_end || word_end) begin
+              flush_nxt = FL_PROGRAM;
+              flush_word_nxt = ptr_r[FUSE_POS_W-2:WORD_BIT_W];
+              start_pending_nxt = record_end & ({1'b0, record_start_r} != i_fuse_used);
+            end
           end
         end
         if (encode_done) begin
-          phase_nxt = PH_CHECK_SKIP;
-          o_flush = 1'b1;
-          ptr_nxt = i_fuse_used;
+          if (mismatch_r) begin
+            finish = 1'b1;
+            finish_error = PROG_MISMATCH;
+          end else begin
+            // The bit at the old list end starts the first skip record or the first
+            // record. It goes last, after everything else read back correctly, so the
+            // list grows in one step.
+            phase_nxt = PH_GATE;
+            record_start_nxt = i_fuse_used[START_W-1:0];
+            start_pending_nxt = 1'b1;
+          end
         end
       end
 
-      PH_CHECK_SKIP: begin
-        if (ptr_r == skip_end_r) begin
-          phase_nxt = PH_CHECK;
-          encode_start = 1'b1;
-        end else if (bit_ready) begin
-          mismatch_nxt = mismatch_r | ~fuse_bit;
-          ptr_nxt = ptr_r + 1'b1;
-        end
-      end
-
-      PH_CHECK: begin
-        if (emit) begin
-          mismatch_nxt = mismatch_nxt | (fuse_bit ^ encode_bit);
-          ptr_nxt = ptr_r + 1'b1;
-        end
-        if (encode_done) begin
+      // The pointer stays at the new list end.
+      PH_GATE: begin
+        if (word_ok || word_bad) begin
           finish = 1'b1;
-          finish_error = mismatch_r ? PROG_MISMATCH : PROG_OK;
+          finish_error = word_bad ? PROG_MISMATCH : PROG_OK;
         end
       end
 
@@ -394,7 +406,6 @@ module shk_rep_prog
       ptr_r <= '0;
       six_r <= '0;
       skip_end_r <= '0;
-      new_end_r <= '0;
       full_r <= 1'b0;
       mismatch_r <= 1'b0;
       data_r <= '0;
@@ -412,7 +423,6 @@ module shk_rep_prog
       ptr_r <= ptr_nxt;
       six_r <= six_nxt;
       skip_end_r <= skip_end_nxt;
-      new_end_r <= new_end_nxt;
       full_r <= full_nxt;
       mismatch_r <= mismatch_nxt;
       data_r <= data_nxt;
@@ -429,25 +439,45 @@ module shk_rep_prog
   end
 
   // OUTPUTS
+  // The scan reads on ahead; a read-back wants its own word only.
+  always_comb begin
+    o_need = 1'b0;
+    o_ahead = 1'b0;
+    o_addr = ptr_nxt[FUSE_POS_W-2:WORD_BIT_W];
+    o_pos = ptr_r;
+    if (flush_r == FL_VERIFY) begin
+      o_need = 1'b1;
+      o_addr = flush_word_r;
+      o_pos = {1'b0, flush_word_r, WORD_BIT_W'(0)};
+    end else if (phase_r == PH_SCAN) begin
+      o_need = ~ptr_nxt[FUSE_POS_W-1];
+      o_ahead = 1'b1;
+    end
+  end
+
   assign o_walk_clear = encode_start;
-  assign o_fetch = (phase_r == PH_SCAN) | (phase_r == PH_CHECK_SKIP) | (phase_r == PH_CHECK);
-  assign o_need = o_fetch & ~ptr_nxt[FUSE_POS_W-1];
-  assign o_addr = ptr_nxt[FUSE_POS_W-2:WORD_BIT_W];
   assign o_prog_addr = flush_word_r;
   assign o_prog_data = data_r;
-  assign o_busy = phase_r != PH_IDLE;
   assign o_done = finish;
   assign o_error = finish_error;
-  assign o_new_end = new_end_r;
+  assign o_new_end = ptr_r;
 
   // ASSERTIONS
   a_program_in_write : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_prog_valid |-> phase_r == PH_SKIP || phase_r == PH_WRITE);
+    o_prog_valid |-> phase_r inside {PH_SKIP, PH_WRITE, PH_GATE});
   a_no_read_while_writing : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_prog_valid |-> !o_fetch);
+    o_prog_valid |-> !o_need);
   a_records_fit : assert property (@(posedge clk) disable iff (!i_rst_n)
     phase_r == PH_WRITE && emit |-> ptr_r < FUSE_END);
-  a_start_bit_last : assert property (@(posedge clk) disable iff (!i_rst_n)
-    flush_r == FL_START |-> o_prog_data == (OTP_DATA_W'(1) << record_start_r[WORD_BIT_W-1:0]));
+  a_no_write_after_mismatch : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_prog_valid |-> !mismatch_r);
+  a_gate_last : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_prog_valid && o_prog_addr == i_fuse_used[FUSE_POS_W-2:WORD_BIT_W] &&
+    o_prog_data[i_fuse_used[WORD_BIT_W-1:0]] |-> phase_r == PH_GATE);
+  a_gate_alone : assert property (@(posedge clk) disable iff (!i_rst_n)
+    phase_r == PH_GATE && o_prog_valid |->
+    o_prog_data == (OTP_DATA_W'(1) << i_fuse_used[WORD_BIT_W-1:0]));
+  a_start_after_read_back : assert property (@(posedge clk) disable iff (!i_rst_n)
+    flush_r == FL_PROGRAM && $past(flush_r) == FL_VERIFY |-> $past(word_ok));
 
 endmodule
