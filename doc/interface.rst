@@ -577,10 +577,10 @@ With every SIB closed the path is 80 bits, one per slot, in the order below.
      - 15
    * - 19 + 20c
      - fault FIFO ``c`` configuration
-     - 1
+     - 4
    * - 20 + 20c
      - fault FIFO ``c`` status
-     - 57
+     - 96
    * - 21 + 20c + 2j
      - collar ``8c + j`` configuration (j = 0 to 7)
      - 5
@@ -1488,7 +1488,8 @@ fuse. It reads every OTP word and parses the records from bit 0:
 The shadow register of each memory then receives the fields of its newest
 good record, or 0 if it has none. Records found before an error are still
 loaded, and the hold on the memories is released in every case. ``fuse_used``
-is the position where parsing ended. ``i_rst_n`` during the load restarts it,
+is the position where parsing ended, which after an error is the first bit of
+the bad record. ``i_rst_n`` during the load restarts it,
 and ``i_trst_n`` has no effect on it.
 
 We count the load from the first cycle in which ``i_rst_n`` is high (cycle 0).
@@ -1520,8 +1521,14 @@ checks that the skip records and the new records fit before bit 1,024, and
 reports fuse-full without writing anything otherwise. It programs word by
 word. Skip records are written from the last one back to the first, and each
 record's start bit is written after the rest of the record, so that an
-interrupted Program leaves the list as it was. It then reads back and compares.
-On success the ``unfused`` bits clear.
+interrupted Program leaves the list as it was. Every programmed word is read
+back, and each set bit must read 1. A start bit is written only after the rest
+of its record read back correctly. The bit at the old end of the list (the
+first skip record's start bit, or the first new record's when there is no
+skip) is written last of all, so the list grows in one step. On a mismatch
+nothing more is written, and a bit that fails to program therefore never
+leaves a record with a bad CRC in the list. On success the ``unfused`` bits
+clear.
 
 .. list-table:: Program error codes
    :header-rows: 1
@@ -1541,7 +1548,8 @@ On success the ``unfused`` bits clear.
    * - 5
      - refused, a March, Apply, load or open chain SIB is in progress
 
-Program with no ``unfused`` bit set ends at once without error.
+Program with no ``unfused`` bit set ends at once without error, once no
+refusal applies. The new records are written in increasing memory index.
 
 A refused Program writes nothing and ends at once with its error code. When
 a Program ends, ``program_done`` rises and ``program_error`` takes its code;
