@@ -15,6 +15,9 @@ reason in the result column.
 
 Lines were drawn with ``shuf``, half from control logic and half from the
 datapath, and the fault on each line was drawn from a fixed list of operators.
+A unit's lines come from ``shk_UNIT.sv``, ``shk_UNIT_*.sv`` and any other file
+named after the unit in ``dv/mutants/units.list``. Files that a longer unit
+name takes belong to that unit, so ``bira`` does not draw from ``bira_engine``.
 Rows are only ever added. A row is removed only if it no longer builds or its
 line is gone.
 
@@ -40,14 +43,14 @@ line is gone.
    "M018", "col", "rtl/shk_col.sv:275", "assign o_hold = compare_stuck | (inside_r & ((record_valid_r & ~i_rec_take) | record_load));", "assign o_hold = compare_stuck | (inside_r & ((record_valid_r & i_rec_take) | record_load));", "mem_hold_lat2", "killed"
    "M019", "col", "rtl/shk_col.sv:166", "assign latency2 = LATENCY2_EN & cfg_value[CFG_LATENCY2];", "assign latency2 = LATENCY2_EN | cfg_value[CFG_LATENCY2];", "mem_fault_types", "killed"
    "M020", "col", "rtl/shk_col.sv:250", "inside_r <= 1'b0;", "inside_r <= 1'b1;", "mem_reset_lat2", "killed"
-   "M021", "bira", "rtl/shk_bira.sv:158", "captured_valid_r <= 1'b0;", "captured_valid_r <= 1'b1;", "mem_faillog_drain", "waived: the flag is loaded at every Capture-DR of its segment, and a pop can only follow such a capture, so its reset value is never read"
+   "M021", "bira", "rtl/shk_bira.sv:158", "captured_valid_r <= 1'b0;", "captured_valid_r <= 1'b1;", "proof", "equivalent"
    "M024", "bira", "rtl/shk_bira_fifo.sv:77", ".i_re(1'b1),", ".i_re(1'b0),", "mem_faillog_drain", "killed"
-   "M025", "ist", "rtl/shk_ist.sv:433", "end else if (drain_r != '0) begin", "end else if (drain_r == '0) begin", "ist_play_stream", "not run"
-   "M026", "ist", "rtl/shk_ist_fifo.sv:39", "assign o_head_valid = (count_r != '0) & ~fresh_r;", "assign o_head_valid = (count_r != '0) & fresh_r;", "ist_play_stream", "not run"
-   "M027", "ist", "rtl/shk_ist_fetch.sv:89", "& (32'(window_r) + 32'(burst_words) <= WINDOW);", "| (32'(window_r) + 32'(burst_words) <= WINDOW);", "ist_play_stream", "not run"
-   "M028", "regs", "rtl/shk_regs.sv:286", "start_r <= 1'b0;", "start_r <= 1'b1;", "ist_regs", "not run"
-   "M029", "bira_engine", "rtl/shk_bira_engine.sv:176", "if (i_start && i_start_slots[s]) begin", "if (!(i_start && i_start_slots[s])) begin", "engine_random", "not run"
-   "M030", "rep", "rtl/shk_rep_prog.sv:306", "if (ptr_r == FUSE_END) begin", "if (!(ptr_r == FUSE_END)) begin", "fuse_full", "not run"
-   "M031", "rep", "rtl/shk_rep_prog.sv:160", "assign is_start = (encode_r == ENC_HEAD) & (count_r == '0);", "assign is_start = (encode_r == ENC_HEAD) | (count_r == '0);", "fuse_verify_program", "not run"
-   "M032", "rep", "rtl/shk_rep_prog.sv:163", "assign o_walk_step = go & (encode_r == ENC_BODY);", "assign o_walk_step = go | (encode_r == ENC_BODY);", "fuse_verify_program", "not run"
-   "M033", "rep", "rtl/shk_rep_parse.sv:165", "failed = 1'b1;", "failed = 1'b0;", "fuse_load_error", "not run"
+   "M025", "ist", "rtl/shk_ist.sv:433", "end else if (drain_r != '0) begin", "end else if (drain_r == '0) begin", "ist_play_stream", "killed"
+   "M026", "ist", "rtl/shk_ist_fifo.sv:39", "assign o_head_valid = (count_r != '0) & ~fresh_r;", "assign o_head_valid = (count_r != '0) & fresh_r;", "ist_play_stream", "killed"
+   "M027", "ist", "rtl/shk_ist_fetch.sv:89", "& (32'(window_r) + 32'(burst_words) <= WINDOW);", "| (32'(window_r) + 32'(burst_words) <= WINDOW);", "ist_play_stream", "killed"
+   "M028", "regs", "rtl/shk_regs.sv:286", "start_r <= 1'b0;", "start_r <= 1'b1;", "ist_regs", "killed"
+   "M029", "bira_engine", "rtl/shk_bira_engine.sv:176", "if (i_start && i_start_slots[s]) begin", "if (!(i_start && i_start_slots[s])) begin", "engine_random", "killed"
+   "M030", "rep", "rtl/shk_rep_prog.sv:306", "if (ptr_r == FUSE_END) begin", "if (!(ptr_r == FUSE_END)) begin", "fuse_verify_program", "killed"
+   "M031", "rep", "rtl/shk_rep_prog.sv:160", "assign is_start = (encode_r == ENC_HEAD) & (count_r == '0);", "assign is_start = (encode_r == ENC_HEAD) | (count_r == '0);", "fuse_verify_program", "killed"
+   "M032", "rep", "rtl/shk_rep_prog.sv:163", "assign o_walk_step = go & (encode_r == ENC_BODY);", "assign o_walk_step = go | (encode_r == ENC_BODY);", "fuse_verify_program", "killed"
+   "M033", "rep", "rtl/shk_rep_parse.sv:165", "failed = 1'b1;", "failed = 1'b0;", "fuse_load_error", "killed"
