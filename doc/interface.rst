@@ -1519,16 +1519,16 @@ the list to bit 1,023 first. If any bit there is set (an interrupted Program),
 it covers the list end up to the last set bit with skip records. It then
 checks that the skip records and the new records fit before bit 1,024, and
 reports fuse-full without writing anything otherwise. It programs word by
-word. Skip records are written from the last one back to the first, and each
-record's start bit is written after the rest of the record, so that an
-interrupted Program leaves the list as it was. Every programmed word is read
-back, and each set bit must read 1. A start bit is written only after the rest
-of its record read back correctly. The bit at the old end of the list (the
+word, and every programmed word is read back, each set bit having to read 1.
+The skip records go first, word by word from the last word back to the first,
+each word with all its skip bits at once. The new records follow in increasing
+memory index, and each new record's start bit is written only after the rest
+of the record read back correctly. The bit at the old end of the list (the
 first skip record's start bit, or the first new record's when there is no
-skip) is written last of all, so the list grows in one step. On a mismatch
-nothing more is written, and a bit that fails to program therefore never
-leaves a record with a bad CRC in the list. On success the ``unfused`` bits
-clear.
+skip) is written last of all, so the list grows in one step, and an
+interrupted Program leaves it as it was. On a mismatch nothing more is
+written, so a bit that fails to program never leaves a record with a bad CRC
+in the list. On success the ``unfused`` bits clear.
 
 .. list-table:: Program error codes
    :header-rows: 1
@@ -1549,7 +1549,7 @@ clear.
      - refused, a March, Apply, load or open chain SIB is in progress
 
 Program with no ``unfused`` bit set ends at once without error, once no
-refusal applies. The new records are written in increasing memory index.
+refusal applies.
 
 A refused Program writes nothing and ends at once with its error code. When
 a Program ends, ``program_done`` rises and ``program_error`` takes its code;
