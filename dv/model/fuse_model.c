@@ -382,6 +382,29 @@ int fuse_chain_word(int word) {
 }
 
 /* PROGRAM */
+typedef struct {
+  int start;
+  int length;
+  int skip;
+  int mem;
+} plan_record_t;
+
+typedef struct {
+  int write;
+  int word;
+  uint32_t data;
+} otp_access_t;
+
+#define OTP_LOG_SIZE 4096
+
+static plan_record_t plan[FUSE_MAX_RECORDS];
+static int plan_count;
+static int program_code;
+static uint32_t must_set[FUSE_WORDS];
+static uint32_t may_set[FUSE_WORDS];
+static otp_access_t otp_log[OTP_LOG_SIZE];
+static int otp_log_count;
+
 void fuse_program_clear(void) {
   for (int m = 0; m < FUSE_MEMS; m++) {
     pending[m] = 0;
@@ -409,8 +432,16 @@ static int program_plan(int list_end, int *skips) {
   return bits;
 }
 
+static void plan_add(int start, int length, int skip, int mem) {
+  plan[plan_count].start = start;
+  plan[plan_count].length = length;
+  plan[plan_count].skip = skip;
+  plan[plan_count].mem = mem;
+  plan_count++;
+}
+
 /* Expected result of a Program from a list end on the current image: 0 or 2 (fuse-full).
-   The expected image takes the records in increasing memory order. */
+   The expected image holds the skip cover, then the records in increasing memory index. */
 int fuse_program(int list_end) {
   int bits;
   int any = 0;
@@ -418,28 +449,38 @@ int fuse_program(int list_end) {
   need_table();
   memcpy(before, image, sizeof image);
   memcpy(expected, image, sizeof image);
+  memcpy(must_set, image, sizeof image);
+  memcpy(may_set, image, sizeof image);
   program_start = list_end;
   program_skips = 0;
   program_end = list_end;
+  program_code = 0;
+  plan_count = 0;
   for (int m = 0; m < FUSE_MEMS; m++) any |= pending[m];
   if (!any) return 0;
   bits = program_plan(list_end, &program_skips);
   if (list_end + bits > FUSE_BITS) {
     program_skips = 0;
+    program_code = 2;
     return 2;
   }
   position = list_end;
-  for (int s = 0; s < program_skips; s++)
+  for (int s = 0; s < program_skips; s++) {
+    plan_add(position, FUSE_SKIP_BITS, 1, FUSE_SKIP_INDEX);
     for (int i = 0; i < FUSE_SKIP_BITS; i++) image_set(expected, position++);
+  }
   for (int m = 0; m < FUSE_MEMS; m++) {
     int64_t record;
     int length;
     if (!pending[m]) continue;
     length = encode(m, pending_value[m], &record);
+    plan_add(position, length, 0, m);
     for (int i = 0; i < length; i++, position++)
       if ((record >> i) & 1) image_set(expected, position);
   }
   program_end = position;
+  memcpy(must_set, expected, sizeof expected);
+  memcpy(may_set, expected, sizeof expected);
   return 0;
 }
 
@@ -451,14 +492,108 @@ int fuse_program_skips(void) { return program_skips; }
 
 int fuse_program_end(void) { return program_end; }
 
+int fuse_program_records(void) { return plan_count; }
+
+int fuse_program_record_start(int i) { return (i >= 0 && i < plan_count) ? plan[i].start : -1; }
+
+int fuse_program_record_length(int i) { return (i >= 0 && i < plan_count) ? plan[i].length : 0; }
+
+int fuse_program_record_skip(int i) { return (i >= 0 && i < plan_count) ? plan[i].skip : 0; }
+
+int fuse_program_record_mem(int i) { return (i >= 0 && i < plan_count) ? plan[i].mem : -1; }
+
 const char *fuse_message(void) { return message; }
 
-/* Checks the image against the last fuse_program: the old list and leftover bits kept, the
-   skip cover, then exactly one record per pending memory in any order, and nothing after.
+/* The planned record holding a fuse bit, or -1 */
+static int plan_find(int k) {
+  for (int i = 0; i < plan_count; i++)
+    if (k >= plan[i].start && k < plan[i].start + plan[i].length) return i;
+  return -1;
+}
+
+/* A bit this Program has to set: in its records and not set before */
+static int program_sets(int k) {
+  return k >= program_start && k < program_end && image_bit(expected, k) && !image_bit(before, k);
+}
+
+/* MISMATCH IMAGE
+   Bounds on the image after a Program stopped by one bit that never programs. The order
+   between records is the design's choice, so only what the rules force is fixed. Returns the
+   expected code, 3 where the Program needs the bit. */
+int fuse_program_stuck(int stuck) {
+  int record;
+  int old_end = program_start;
+  memcpy(must_set, expected, sizeof expected);
+  memcpy(may_set, expected, sizeof expected);
+  if (program_code != 0 || stuck < 0 || !program_sets(stuck)) return program_code;
+
+  memcpy(must_set, before, sizeof before);
+  may_set[old_end / 32] &= ~((uint32_t)1 << (old_end % 32));
+  may_set[stuck / 32] &= ~((uint32_t)1 << (stuck % 32));
+  record = plan_find(stuck);
+  if (stuck == old_end) {
+    for (int k = program_start; k < program_end; k++)
+      if (k != old_end && image_bit(expected, k)) image_set(must_set, k);
+  } else if (stuck == plan[record].start) {
+    for (int k = stuck + 1; k < stuck + plan[record].length; k++)
+      if (image_bit(expected, k)) image_set(must_set, k);
+  } else if (!image_bit(before, plan[record].start) &&
+             !(plan[record].skip && plan[record].start / 32 == stuck / 32)) {
+    /* A skip record's start bit goes in the same write as the rest of its word. */
+    int k = plan[record].start;
+    may_set[k / 32] &= ~((uint32_t)1 << (k % 32));
+  }
+  return 3;
+}
+
+/* Bits that must read 1 and bits that may read 1 after the Program */
+int fuse_program_must_word(int word) {
+  return (word >= 0 && word < FUSE_WORDS) ? (int)must_set[word] : 0;
+}
+
+int fuse_program_may_word(int word) {
+  return (word >= 0 && word < FUSE_WORDS) ? (int)may_set[word] : 0;
+}
+
+static const char *bit_role(int k, int stuck) {
+  int record = plan_find(k);
+  if (k < program_start) return "in the old list";
+  if (k == program_start) return "the old-end bit";
+  if (k == stuck) return "the stuck bit";
+  if (record < 0) return "outside the Program's records";
+  if (k == plan[record].start)
+    return plan[record].skip ? "a skip record's start bit" : "a start bit";
+  return plan[record].skip ? "in a skip record" : "in a record body";
+}
+
+/* Checks the image after a mismatch against fuse_program_stuck, and that the list still ends
+   where it did. Returns 0, or 1 with fuse_message telling what differs. */
+int fuse_program_mismatch_compare(int stuck) {
+  message[0] = 0;
+  for (int k = 0; k < FUSE_BITS; k++) {
+    int bit = image_bit(image, k);
+    if (bit && !image_bit(may_set, k)) {
+      snprintf(message, sizeof message, "bit %d (%s) is set", k, bit_role(k, stuck));
+      return 1;
+    }
+    if (!bit && image_bit(must_set, k)) {
+      snprintf(message, sizeof message, "bit %d (%s) reads 0, expected 1", k, bit_role(k, stuck));
+      return 1;
+    }
+  }
+  parse_words(image);
+  if (parse_error != FUSE_OK || parse_end != program_start) {
+    snprintf(message, sizeof message, "the list parses to bit %d with error %d, expected %d",
+             parse_end, parse_error, program_start);
+    return 1;
+  }
+  return 0;
+}
+
+/* Checks the image after a successful Program: the old list and leftover bits kept, the skip
+   cover, the records in increasing memory index, and nothing after them.
    Returns 0, or 1 with fuse_message telling what differs. */
 int fuse_program_compare(void) {
-  int position = program_start;
-  int seen[FUSE_MEMS] = {0};
   message[0] = 0;
   for (int k = 0; k < FUSE_BITS; k++) {
     if (image_bit(before, k) && !image_bit(image, k)) {
@@ -470,45 +605,173 @@ int fuse_program_compare(void) {
       return 1;
     }
   }
-  for (int s = 0; s < program_skips; s++) {
-    if (read_bits(image, position, FUSE_SKIP_BITS) != 0x3F) {
-      snprintf(message, sizeof message, "skip record %d at bit %d reads %llx", s, position,
-               (unsigned long long)read_bits(image, position, FUSE_SKIP_BITS));
-      return 1;
-    }
-    position += FUSE_SKIP_BITS;
-  }
-  while (position < program_end) {
-    int matched = -1;
-    for (int m = 0; m < FUSE_MEMS; m++) {
-      int64_t record;
-      int length;
-      if (!pending[m] || seen[m]) continue;
-      length = encode(m, pending_value[m], &record);
-      if (position + length <= FUSE_BITS && read_bits(image, position, length) == record) {
-        matched = m;
-        position += length;
-        break;
-      }
-    }
-    if (matched < 0) {
-      snprintf(message, sizeof message, "no expected record at bit %d (index field %lld)",
-               position, (long long)read_bits(image, position + 1, 5));
-      return 1;
-    }
-    seen[matched] = 1;
-  }
-  for (int m = 0; m < FUSE_MEMS; m++) {
-    if (pending[m] && !seen[m]) {
-      snprintf(message, sizeof message, "memory %d has no record", m);
-      return 1;
-    }
+  for (int i = 0; i < plan_count; i++) {
+    int64_t want = read_bits(expected, plan[i].start, plan[i].length);
+    int64_t got = read_bits(image, plan[i].start, plan[i].length);
+    if (got == want) continue;
+    if (plan[i].skip)
+      snprintf(message, sizeof message, "skip record at bit %d reads %llx", plan[i].start,
+               (unsigned long long)got);
+    else
+      snprintf(message, sizeof message,
+               "record of memory %d at bit %d reads %llx, expected %llx (index field %lld)",
+               plan[i].mem, plan[i].start, (unsigned long long)got, (unsigned long long)want,
+               (long long)read_bits(image, plan[i].start + 1, 5));
+    return 1;
   }
   for (int k = program_end; k < FUSE_BITS; k++) {
     if (image_bit(image, k) != image_bit(before, k)) {
       snprintf(message, sizeof message, "bit %d past the new end %d is set", k, program_end);
       return 1;
     }
+  }
+  return 0;
+}
+
+/* OTP ACCESS ORDER */
+void fuse_otp_log_clear(void) { otp_log_count = 0; }
+
+/* One OTP request in the order taken, with the data a read returned */
+void fuse_otp_log(int write, int word, int data) {
+  if (otp_log_count >= OTP_LOG_SIZE) return;
+  otp_log[otp_log_count].write = write;
+  otp_log[otp_log_count].word = word;
+  otp_log[otp_log_count].data = (uint32_t)data;
+  otp_log_count++;
+}
+
+/* A planned bit of a record, other than skip, that has not read back as 1. Returns the lowest
+   such bit from first to last, or -1. */
+static int unconfirmed(const uint32_t *confirmed, int first, int last, int skip) {
+  for (int k = first; k < last; k++)
+    if (k != skip && image_bit(expected, k) && !image_bit(confirmed, k)) return k;
+  return -1;
+}
+
+/* Checks the logged requests of a Program against its write and read-back rules, for the code
+   it ended with. Returns 0, or 1 with fuse_message telling the first violation. */
+int fuse_program_check_order(int code, int stuck) {
+  uint32_t written[FUSE_WORDS] = {0};
+  uint32_t confirmed[FUSE_WORDS];
+  int read[FUSE_WORDS] = {0};
+  int writes = 0;
+  int mismatch = -1;
+  int old_end_written = 0;
+  int old_end = program_start;
+  message[0] = 0;
+  memcpy(confirmed, before, sizeof before);
+
+  for (int e = 0; e < otp_log_count; e++) {
+    const otp_access_t *access = &otp_log[e];
+    int base = access->word * 32;
+    if (!access->write) {
+      read[access->word] = 1;
+      for (int b = 0; b < 32; b++) {
+        int k = base + b;
+        if (!image_bit(written, k) || image_bit(confirmed, k)) continue;
+        if ((access->data >> b) & 1)
+          image_set(confirmed, k);
+        else if (mismatch < 0)
+          mismatch = k;
+      }
+      continue;
+    }
+
+    if (mismatch >= 0) {
+      snprintf(message, sizeof message, "OTP write %d to word %d after bit %d read back 0", writes,
+               access->word, mismatch);
+      return 1;
+    }
+    if (old_end_written) {
+      snprintf(message, sizeof message, "OTP write %d to word %d after the old-end bit %d",
+               writes, access->word, old_end);
+      return 1;
+    }
+    if (writes == 0) {
+      for (int w = program_start / 32; w < FUSE_WORDS; w++) {
+        if (!read[w]) {
+          snprintf(message, sizeof message, "first OTP write before word %d was read", w);
+          return 1;
+        }
+      }
+    }
+    for (int b = 0; b < 32; b++) {
+      int k = base + b;
+      int record;
+      int missing;
+      if (!((access->data >> b) & 1)) continue;
+      if (k < program_start || k >= program_end || !image_bit(expected, k)) {
+        snprintf(message, sizeof message, "OTP write %d sets bit %d, %s", writes, k,
+                 bit_role(k, stuck));
+        return 1;
+      }
+      record = plan_find(k);
+      if (k == old_end) {
+        missing = unconfirmed(confirmed, program_start, program_end, k);
+        if (missing >= 0) {
+          snprintf(message, sizeof message,
+                   "OTP write %d sets the old-end bit %d before bit %d read back as 1", writes, k,
+                   missing);
+          return 1;
+        }
+        old_end_written = 1;
+      } else if (k == plan[record].start && !image_bit(before, k)) {
+        // A skip word carries all its skip bits at once, start bits included.
+        missing = plan[record].skip ? -1 : unconfirmed(confirmed, k, k + plan[record].length, k);
+        if (missing >= 0) {
+          snprintf(message, sizeof message,
+                   "OTP write %d sets bit %d (%s) before bit %d of its record read back as 1",
+                   writes, k, bit_role(k, stuck), missing);
+          return 1;
+        }
+
+        // skip records from the last one back to the first
+        for (int later = record + 1; plan[record].skip && later < program_skips; later++) {
+          int start = plan[later].start;
+          if (image_bit(written, start) || image_bit(before, start)) continue;
+          if (start / 32 == access->word && ((access->data >> (start % 32)) & 1)) continue;
+          snprintf(message, sizeof message,
+                   "OTP write %d sets the start bit %d of a skip record before that of the later "
+                   "skip record at bit %d",
+                   writes, k, start);
+          return 1;
+        }
+      }
+      image_set(written, k);
+    }
+    writes++;
+  }
+
+  if (code != 0 && code != 3) {
+    if (writes != 0) {
+      snprintf(message, sizeof message, "a Program ending with code %d wrote %d OTP words", code,
+               writes);
+      return 1;
+    }
+    return 0;
+  }
+  if (code == 3) {
+    if (mismatch != stuck) {
+      snprintf(message, sizeof message, "the read-back mismatch seen was bit %d, the stuck bit %d",
+               mismatch, stuck);
+      return 1;
+    }
+    return 0;
+  }
+  if (mismatch >= 0) {
+    snprintf(message, sizeof message, "bit %d read back 0 and the Program reported no mismatch",
+             mismatch);
+    return 1;
+  }
+  for (int k = program_start; k < program_end; k++) {
+    if (image_bit(written, k) && !image_bit(confirmed, k)) {
+      snprintf(message, sizeof message, "bit %d was written and its word never read back", k);
+      return 1;
+    }
+  }
+  if (plan_count > 0 && !old_end_written) {
+    snprintf(message, sizeof message, "the old-end bit %d was never written", old_end);
+    return 1;
   }
   return 0;
 }

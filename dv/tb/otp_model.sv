@@ -22,6 +22,12 @@ module shk_otp_model #(
     logic [WIDTH-1:0] wdata;
   } program_t;
 
+  typedef struct {
+    bit write;
+    int addr;
+    logic [WIDTH-1:0] data;  // written, or returned by a read
+  } access_t;
+
   // The content outlives a reset of the block, so repairs add up within one test.
   logic [WIDTH-1:0] words[WORDS];
 
@@ -44,6 +50,7 @@ module shk_otp_model #(
   int program_count = 0;
   int error_count = 0;
   program_t programs[$];
+  access_t accesses[$];  // every request taken, in order
 
   initial begin
     trace = $test$plusargs("OTP_TRACE");
@@ -57,6 +64,7 @@ module shk_otp_model #(
   function automatic void clear();
     foreach (words[i]) words[i] = '0;
     programs.delete();
+    accesses.delete();
   endfunction
 
   function automatic void set_word(int index, logic [WIDTH-1:0] value);
@@ -85,6 +93,7 @@ module shk_otp_model #(
 
   function automatic void clear_log();
     programs.delete();
+    accesses.delete();
     read_count = 0;
     program_count = 0;
   endfunction
@@ -103,6 +112,22 @@ module shk_otp_model #(
 
   function automatic longint log_cycle(int index);
     return programs[index].cycle;
+  endfunction
+
+  function automatic int access_count();
+    return accesses.size();
+  endfunction
+
+  function automatic bit access_write(int index);
+    return accesses[index].write;
+  endfunction
+
+  function automatic int access_addr(int index);
+    return accesses[index].addr;
+  endfunction
+
+  function automatic logic [WIDTH-1:0] access_data(int index);
+    return accesses[index].data;
   endfunction
 
   function automatic void fail(string text);
@@ -153,10 +178,12 @@ module shk_otp_model #(
           if (stuck_bit >= 0 && stuck_bit / WIDTH == int'(addr)) mask[stuck_bit%WIDTH] = 1'b0;
           words[addr] = words[addr] | (wdata & mask);
           programs.push_back('{cycle: cycle, addr: int'(addr), wdata: wdata});
+          accesses.push_back('{write: 1'b1, addr: int'(addr), data: wdata});
           program_count++;
           busy = $urandom_range(program_busy_max, 1);
         end else begin
           pending_data = words[addr];
+          accesses.push_back('{write: 1'b0, addr: int'(addr), data: pending_data});
           countdown = fixed_latency > 0 ? fixed_latency : $urandom_range(MAX_LATENCY, 1);
           read_count++;
           if (countdown == 1) begin

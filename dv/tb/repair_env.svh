@@ -41,7 +41,19 @@ import "DPI-C" function int fuse_program(input int list_end);
 import "DPI-C" function int fuse_program_word(input int word);
 import "DPI-C" function int fuse_program_skips();
 import "DPI-C" function int fuse_program_end();
+import "DPI-C" function int fuse_program_records();
+import "DPI-C" function int fuse_program_record_start(input int i);
+import "DPI-C" function int fuse_program_record_length(input int i);
+import "DPI-C" function int fuse_program_record_skip(input int i);
+import "DPI-C" function int fuse_program_record_mem(input int i);
+import "DPI-C" function int fuse_program_stuck(input int stuck);
+import "DPI-C" function int fuse_program_must_word(input int word);
+import "DPI-C" function int fuse_program_may_word(input int word);
 import "DPI-C" function int fuse_program_compare();
+import "DPI-C" function int fuse_program_mismatch_compare(input int stuck);
+import "DPI-C" function void fuse_otp_log_clear();
+import "DPI-C" function void fuse_otp_log(input int write, input int word, input int data);
+import "DPI-C" function int fuse_program_check_order(input int code, input int stuck);
 import "DPI-C" function int fuse_partial_compare(input int list_end);
 import "DPI-C" function string fuse_message();
 
@@ -379,15 +391,10 @@ task automatic do_repair_program(input int expected_code, input bit check_hold);
   for (int m = 0; m < MEMORIES; m++) begin
     if (repair_unfused[m]) fuse_program_set(m, longint'(repair_value[m]));
   end
-  code = fuse_program(repair_fuse_used);
+  void'(fuse_program(repair_fuse_used));
   stuck = u_otp.stuck_bit;
-  if (expected_code < 0) begin
-    expected_code = code;
-    if (code == PROGRAM_OK && stuck >= 0) begin
-      logic [31:0] word = 32'(fuse_program_word(stuck / 32));
-      if (fuse_image_bit(stuck) == 0 && word[stuck%32]) expected_code = PROGRAM_MISMATCH;
-    end
-  end
+  code = fuse_program_stuck(stuck);
+  if (expected_code < 0) expected_code = code;
   $display("Program from bit %0d: %0d skip records, end %0d, expected code %0d",
            repair_fuse_used, fuse_program_skips(), fuse_program_end(), expected_code);
 
@@ -416,6 +423,19 @@ task automatic do_repair_program(input int expected_code, input bit check_hold);
              expected_code));
   end
 
+  // the request order, then the image
+  fuse_otp_log_clear();
+  for (int i = 0; i < u_otp.access_count(); i++) begin
+    fuse_otp_log(int'(u_otp.access_write(i)), u_otp.access_addr(i), int'(u_otp.access_data(i)));
+  end
+  if (fuse_program_check_order(loader_program_error(status), stuck) != 0) begin
+    tb_error($sformatf("OTP requests of Program: %s", fuse_message()));
+    for (int i = 0; i < u_otp.access_count(); i++) begin
+      $display("OTP request %0d: %s word %0d, data %h", i,
+               u_otp.access_write(i) ? "program" : "read", u_otp.access_addr(i),
+               u_otp.access_data(i));
+    end
+  end
   otp_to_model();
   case (expected_code)
     PROGRAM_OK: begin
@@ -426,13 +446,11 @@ task automatic do_repair_program(input int expected_code, input bit check_hold);
       end
     end
     PROGRAM_MISMATCH: begin
-      for (int w = 0; w < OTP_WORDS; w++) begin
-        logic [31:0] expected = 32'(fuse_program_word(w));
-        if (stuck / 32 == w) expected[stuck%32] = 1'b0;
-        if (32'(fuse_image_word(w)) !== expected) begin
-          tb_error($sformatf(
-                   "OTP word %0d after a mismatch is %h, expected %h", w, fuse_image_word(w),
-                   expected));
+      if (fuse_program_mismatch_compare(stuck) != 0) begin
+        tb_error($sformatf("OTP after a mismatch on bit %0d: %s", stuck, fuse_message()));
+        for (int w = 0; w < OTP_WORDS; w++) begin
+          $display("OTP word %0d: %h, must set %h, may set %h", w, fuse_image_word(w),
+                   fuse_program_must_word(w), fuse_program_may_word(w));
         end
       end
     end

@@ -383,6 +383,9 @@ task automatic test_fuse_program_reset();
     added = fuse_partial_compare(old_end);
     if (added < 0) tb_error($sformatf("after a reset in Program: %s", fuse_message()));
     else $display("%0d of %0d records made it", added, $size(memories));
+    if (added > 0 && added != $size(memories)) begin
+      tb_error($sformatf("the list grew by %0d of %0d records", added, $size(memories)));
+    end
     repair_load(1'b1);
 
     // a second Program completes the list over what the first one left
@@ -525,6 +528,137 @@ task automatic test_fuse_mismatch();
   repair_verify(0);
 endtask
 
+// A failed fuse bit must never leave a record that stops later loads. Each
+// round stops a Program on one bit, reloads, then completes it.
+localparam int STUCK_SKIP = 0;
+localparam int STUCK_BODY = 1;
+localparam int STUCK_START = 2;
+localparam int STUCK_OLD_END = 3;
+
+function automatic string fuse_stuck_name(int place);
+  case (place)
+    STUCK_SKIP: return "a skip record";
+    STUCK_BODY: return "a new record's body";
+    STUCK_START: return "a later record's start bit";
+    default: return "the old-end bit";
+  endcase
+endfunction
+
+// A bit of the last planned Program in the given place that the Program has to set
+function automatic int fuse_pick_stuck(int place);
+  int candidates[$];
+  for (int i = 0; i < fuse_program_records(); i++) begin
+    int start = fuse_program_record_start(i);
+    int length = fuse_program_record_length(i);
+    bit skip = fuse_program_record_skip(i) != 0;
+    for (int k = start; k < start + length; k++) begin
+      logic [31:0] word = 32'(fuse_program_word(k / 32));
+      if (!word[k%32] || fuse_image_bit(k) != 0) continue;
+      case (place)
+        STUCK_SKIP: if (skip && k != start) candidates.push_back(k);
+        STUCK_BODY: if (!skip && k != start) candidates.push_back(k);
+        STUCK_START: if (!skip && k == start && i > 0) candidates.push_back(k);
+        default: if (i == 0 && k == start) candidates.push_back(k);
+      endcase
+    end
+  end
+  if (candidates.size() == 0) return -1;
+  return candidates[$urandom_range(candidates.size() - 1)];
+endfunction
+
+task automatic fuse_mismatch_round(input int place, input bit leftover);
+  int memories[3] = '{16, 17, 21};
+  logic [37:0] old_value[MEMORIES];
+  logic [37:0] applied[MEMORIES];
+  int old_end;
+  int stuck;
+  int set_bits = 0;
+
+  // the list of earlier Programs, and a leftover bit of an interrupted one
+  fuse_image_clear();
+  void'(fuse_image_append(12, longint'(fuse_random_value(12, $urandom_range(15)))));
+  void'(fuse_image_append(4, longint'(fuse_random_value(4, $urandom_range(15)))));
+  old_end = fuse_image_cursor();
+  if (leftover) fuse_image_set_bit(old_end + $urandom_range(20, 8), 1);
+  fuse_load_image();
+  for (int m = 0; m < MEMORIES; m++) old_value[m] = repair_value[m];
+
+  // soft repairs of three memories
+  mem_init();
+  repair_model_reset();
+  foreach (memories[i]) begin
+    int m = memories[i];
+    plan_enable[m] = 1'b1;
+    fuse_cell_fault(m, 1 + i, 2 + i);
+    fuse_cell_fault(m, (1 << spec_row_bits(m)) - 2 - i, 7 - i, 0);
+  end
+  fuse_test_and_apply(2);
+
+  // the stuck bit from the model's plan of this Program
+  otp_to_model();
+  fuse_program_clear();
+  for (int m = 0; m < MEMORIES; m++) begin
+    if (repair_unfused[m]) fuse_program_set(m, longint'(repair_value[m]));
+  end
+  void'(fuse_program(repair_fuse_used));
+  stuck = fuse_pick_stuck(place);
+  $display("stuck bit in %s: bit %0d, list end %0d, %0d skip records planned",
+           fuse_stuck_name(place), stuck, old_end, fuse_program_skips());
+  if (stuck < 0) begin
+    tb_error($sformatf("the planned Program has no bit in %s", fuse_stuck_name(place)));
+    return;
+  end
+  u_otp.set_stuck(stuck);
+  repair_program(PROGRAM_MISMATCH);
+
+  // a reset loads the list as it was before the Program
+  repair_reset(1'b1);
+  if (repair_load_error || repair_fuse_used != old_end) begin
+    tb_error($sformatf(
+             "after the mismatch the list parses to bit %0d with load_error %b, expected %0d",
+             repair_fuse_used,
+             repair_load_error,
+             old_end
+             ));
+  end
+  for (int m = 0; m < MEMORIES; m++) begin
+    if (repair_value[m] !== old_value[m]) begin
+      tb_error($sformatf("memory %0d loads %s after the mismatch, expected %s", m,
+                         repair_text(repair_value[m]), repair_text(old_value[m])));
+    end
+  end
+
+  // the bit takes now, and skip records cover what the failed Program left
+  u_otp.set_stuck(-1);
+  for (int k = old_end; k < OTP_WORDS * OTP_DATA_W; k++) set_bits += fuse_image_bit(k);
+  fuse_test_and_apply(2);
+  for (int m = 0; m < MEMORIES; m++) applied[m] = repair_value[m];
+  repair_program(PROGRAM_OK);
+  $display("%0d bits left after the list end, covered by %0d skip records", set_bits,
+           fuse_program_skips());
+  if (set_bits != 0 && fuse_program_skips() == 0) begin
+    tb_error("no skip records over the leftover bits");
+  end
+  repair_reset(1'b1);
+  foreach (memories[i]) begin
+    int m = memories[i];
+    if (repair_value[m] !== 38'(fuse_value_recorded(m, longint'(applied[m])))) begin
+      tb_error($sformatf("memory %0d loads %s, expected %s", m, repair_text(repair_value[m]),
+                         repair_text(applied[m])));
+    end
+  end
+  repair_verify(2);
+endtask
+
+task automatic test_fuse_mismatch_reload();
+  repair_init();
+  fuse_mismatch_round(STUCK_SKIP, 1'b1);
+  fuse_mismatch_round(STUCK_BODY, 1'b0);
+  fuse_mismatch_round(STUCK_START, 1'b0);
+  fuse_mismatch_round(STUCK_OLD_END, 1'b0);
+  fuse_mismatch_round(STUCK_OLD_END, 1'b1);
+endtask
+
 // Requests that must be refused, and the hold on the memories while the loader
 // owns the chain
 task automatic test_fuse_refusals();
@@ -651,6 +785,7 @@ task automatic run_fuse_test(input string name, output bit found);
     "fuse_two_rounds": test_fuse_two_rounds();
     "fuse_full": test_fuse_full();
     "fuse_mismatch": test_fuse_mismatch();
+    "fuse_mismatch_reload": test_fuse_mismatch_reload();
     "fuse_refusals": test_fuse_refusals();
     "fuse_repair_flow": test_fuse_repair_flow();
     default: found = 1'b0;
