@@ -3,9 +3,9 @@ Design review
 
 The plan was reviewed twice before and during the design, each time by
 readers who worked concrete cases through it. The table keeps each fault that
-held, in our own terms, with the fix and the test or run that covers it. A
-covering test marked "not yet run" does not exist yet, because its unit is not
-built. The test names are those of ``make test``.
+held, in our own terms, with the fix and the test or run that covers it. The
+test names are those of ``make test``. Faults found later, in verification,
+are listed after the two reviews in the same form.
 
 First review
 ------------
@@ -37,8 +37,9 @@ First review
      - Separate configuration and status SIBs per unit. The repair chain has
        its own SIB, locked closed while the loader owns the chain.
        Configuration is written only while its unit is idle.
-     - ``net_status_poll``, ``mem_status_poll``; polling during the fuse load
-       not yet run
+     - ``net_status_poll``, ``mem_status_poll``, ``fuse_refusals`` (loader
+       status scanned and the locked chain SIB written during the load, then
+       the loaded chain read back)
    * - F3
      - high
      - At read latency 2, with the record register full and back-to-back
@@ -56,7 +57,7 @@ First review
      - Analysis starts from the current shadow value. Apply sets an unfused
        bit per memory, and Program encodes the shadow value of every unfused
        memory.
-     - Repair, Apply, verify, Program, reset and load: not yet run
+     - ``fuse_verify_program``, ``fuse_repair_flow``
    * - F5
      - high
      - A Program cut by reset, or one failed fuse bit, left a record with a
@@ -65,16 +66,18 @@ First review
      - The start bit is written last. A bad CRC stops parsing, but the newest
        good records before it are still loaded and an error is flagged.
        Program is refused after a load error.
-     - Good records followed by a bad CRC, and reset in mid-Program followed
-       by a load: not yet run
+     - ``fuse_load_error`` (good records, then a bad CRC or an invalid
+       index), ``fuse_program_reset`` (reset after each OTP word of a Program,
+       then load)
    * - F6
      - medium
      - After the TAP took the network from the sequencer, the SIBs stayed as
        the sequencer left them, so the TAP's first scan landed in node
        offsets and microcode.
      - Every SIB closes in the cycle after the network changes master.
-     - ``setup_sib_owner`` (TAP ownership ending and starting); preemption of
-       a running sequence not yet run
+     - ``setup_sib_owner`` (TAP ownership ending and starting),
+       ``ist_tap_preempt`` (the TAP takes the network after the sequence
+       opened SIBs, and its first scan reads the closed length)
    * - F7
      - high
      - A 16K x 64 collar with an encoded record register came to about 720
@@ -101,14 +104,16 @@ First review
        and the state select.
      - The estimate is 6,000 cells, and the state may live in a register
        file behind the RAM wrapper.
-     - ``make synth`` engine cells against the estimate: not yet run
+     - ``make synth`` reports the engine on its own row: 12,244 cells, over
+       the estimate (listed in the README)
    * - F10
      - medium
      - A sequencer SCAN right after PLAY captured node status while the last
        slices were still in node 7's pipeline.
      - A SCAN after a PLAY waits for the reported pipe latency, and the
        specification gives the tester the same draining rule.
-     - Sequencer PLAY then SCAN against the model's final counts: not yet run
+     - ``ist_play_stream`` (PLAY of the six-core stream, then SCANs with
+       record of every node's status against the C stream model)
 
 The fuse capacity (one insertion using every spare of all 24 memories needs
 1,168 bits of the 1,024) is a property of the format. Fuse-full reports it.
@@ -135,8 +140,9 @@ Second review
        open or the loader owns the chain. The chain SIB cannot open during a
        March, a March start is refused while the chain is open or owned, and
        Apply and Program are refused during a March.
-     - ``setup_chain``, ``mem_chain_lock``; Apply and Program refusals not yet
-       run
+     - ``setup_chain``, ``mem_chain_lock``, ``fuse_refusals`` (Apply and
+       Program refused during a March, the load and with the chain SIB open,
+       every memory held while the loader owns the chain)
    * - S2
      - high
      - A Program cut before a start bit left body bits set behind a zero
@@ -145,7 +151,7 @@ Second review
      - Six ones (start bit, index 31) form a skip record that the loader
        passes over. Program covers a non-blank tail with skip records, last
        one first, and counts them in its fit check.
-     - Reset in mid-Program, then Program and load: not yet run
+     - ``fuse_program_reset``
    * - S3
      - high
      - A sense-amplifier fault after an earlier row repair fails in the spare
@@ -154,7 +160,7 @@ Second review
      - A fault in a replaced row forces its I/Os, and a fault in a replaced
        I/O forces its row. Only a fault in both a replaced row and a replaced
        I/O is unrepairable.
-     - Stuck I/O after a fused row repair, analysis result: not yet run
+     - ``bira_replaced``, ``engine_replaced_lines``
    * - S4
      - high
      - TDO moved 31 to 47 ns after TCK rose at every rate, inside the high
@@ -177,4 +183,35 @@ Second review
        fuse-full on repairs that fit.
      - Apply clears a memory's changed flag once its solution is in the
        shadow register.
-     - Two Apply and Program rounds on two controllers: not yet run
+     - ``fuse_two_rounds``
+
+Found in verification
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 32 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+   * - V1
+     - high
+     - A fuse bit that failed to program inside a new record was found by the
+       read-back only after the record's start bit was set. A reset before a
+       successful retry left a record with a bad CRC at the end of the list,
+       so every later load flagged an error and every Program was refused.
+     - Every programmed word is read back, a start bit is written only after
+       its record read back correctly, and the bit at the old end of the list
+       is written last, so the list grows in one step or not at all.
+     - ``fuse_mismatch``, ``fuse_mismatch_reload``
+   * - V2
+     - low
+     - The load issued one more OTP read after it ended, so a Program started
+       at once could have met a stray read response.
+     - The load reads only words it still needs, and an assertion checks that
+       the OTP port is idle when the load ends.
+     - ``fuse_load_resets``, ``fuse_load_timing`` with the assertion on
+
