@@ -12,7 +12,7 @@ PARAMS_compare_off := COMPARE_EN=0
 
 include tools/flow.mk
 
-.PHONY: lint test test-default-table repair-rate elab synth mutants mutants-draw clean FORCE
+.PHONY: lint test test-default-table repair-rate formal elab synth mutants mutants-draw clean FORCE
 
 # LINT
 lint: $(BUILDS:%=build/lint/%.log)
@@ -44,10 +44,14 @@ repair-rate:
 	  status=$$?; grep -h -e "^maps" -e "repair rate" -e "C model" \
 	  $(REPAIR_OUT)/engine_repair_rate.1/test.log; exit $$status
 
+# FORMAL
+formal:
+	scripts/formal_run.sh
+
 # ELABORATION AND SYNTHESIS
 elab: $(BUILDS:%=build/elab/%.log)
 
-synth: build/synth/report.txt
+synth: build/synth/report.txt build/synth/margin/report.txt
 
 # MUTANTS
 mutants:

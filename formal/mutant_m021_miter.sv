@@ -165,7 +165,7 @@ module mutant_m021_miter
   end
 
   // INDUCTION
-  // Under the rule above both copies hold the same state, but for the flag of the row before
+  // Under the rule above both copies hold the same state, except the mutated flag before
   // the first capture. These invariants make that state inductive. The engine is the same
   // module in both copies and is replaced by shared free outputs, so equal engine inputs in
   // every cycle stand for equal engine state.
