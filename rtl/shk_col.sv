@@ -352,5 +352,8 @@ module shk_col
     o_hold |-> i_hold && !test_ce);
   a_take_only_valid : assert property (@(posedge clk) disable iff (!i_rst_n)
     i_rec_take |-> o_rec_valid);
+  a_compare_once : assert property (@(posedge clk) disable iff (!i_rst_n)
+    compare_valid_r && !compare_stuck |=> !compare_valid_r || $past(issue_read && !latency2) ||
+        $past(issue_read && latency2, 2));
 
 endmodule

@@ -14,6 +14,8 @@ proofs=(
   "bira_engine unbounded"
   "node depth 20"
   "rep_parse depth 15"
+  "hold unbounded"
+  "hold_cover depth 26"
   "mutant_m002 unbounded"
   "mutant_m021 unbounded"
 )
