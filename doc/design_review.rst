@@ -49,7 +49,8 @@ First review
        and the macro keeps the data. Latency-2 collars have one record
        register and hold while an access is inside the macro and the
        register is occupied and not taken, or loading.
-     - ``mem_hold_lat1``, ``mem_hold_lat2``; the hold proof is not yet run
+     - ``mem_hold_lat1``, ``mem_hold_lat2``, and the unbounded hold proof of
+       ``make formal`` (three collars at read latency 1 and 2, FIFO depth 2)
    * - F4
      - high
      - A repair installed by Apply lost its changed flag in a verify run, so
