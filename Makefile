@@ -12,7 +12,7 @@ PARAMS_compare_off := COMPARE_EN=0
 
 include tools/flow.mk
 
-.PHONY: lint test test-default-table repair-rate formal elab synth mutants mutants-draw clean FORCE
+.PHONY: lint test test-default-table repair-rate coverage formal elab synth mutants mutants-draw clean FORCE
 
 # LINT
 lint: $(BUILDS:%=build/lint/%.log)
@@ -43,6 +43,18 @@ repair-rate:
 	@python3 dv/run_tests.py $(REPAIR_OUT)/rate.list --out $(REPAIR_OUT) -j 1; \
 	  status=$$?; grep -h -e "^maps" -e "repair rate" -e "C model" \
 	  $(REPAIR_OUT)/engine_repair_rate.1/test.log; exit $$status
+
+# COVERAGE
+# Every list but the long runs, on the small table, on Verilator with coverage, then the report
+COVERAGE_OUT ?= build/coverage
+COVERAGE_LISTS := $(filter-out %/long.list %/known_failures.list,$(wildcard dv/tests/*.list))
+
+coverage:
+	@mkdir -p $(COVERAGE_OUT) && touch $(COVERAGE_OUT)/run.start
+	@python3 dv/run_tests.py $(COVERAGE_LISTS) --coverage --builds 3 -j $(JOBS) \
+	  --out $(COVERAGE_OUT)/run; status=$$?; \
+	  python3 scripts/coverage_report.py --results $(COVERAGE_OUT)/run/results.json \
+	  --since $(COVERAGE_OUT)/run.start --out $(COVERAGE_OUT) || status=1; exit $$status
 
 # FORMAL
 formal:

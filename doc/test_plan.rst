@@ -87,3 +87,141 @@ Formal, at small sizes, each property also as SVA in simulation:
 - no spare is assigned twice, and no uncovered fault is reported repaired;
 - the repair chain receives exactly the decoded fuse content;
 - the hold loses and duplicates no record, at read latency 1 and 2.
+
+Coverage
+--------
+
+``make coverage`` runs the test lists on a Verilator build with line, branch
+and user coverage, under the top testbench and the engine's own testbench.
+Each build option of the lists gets a build of its own, so code that exists
+only in another shipped build is measured there. Entries that differ only in
+their simulator or start state run once. The long runs and the entries on the
+default table are left out to keep the target near a quarter of an hour on
+eight cores. The data of the passing tests is merged. The target fails when
+the lines or the branches of the RTL are below 90 %, when a cover point below
+was never hit, or when the RTL changed during the run.
+
+Code that no shipped build can reach may be excluded, and each exclusion in
+``dv/coverage/exclusions.txt`` gives its reason. Assertion-only code, the
+defensive default arm of a full case and the arm of a parameter that no
+shipped build takes are the usual cases. Exclusions name the file and the text
+of the line, so they follow the code when lines move, and one that no longer
+matches fails the target. The report lists the uncovered lines with their
+source text.
+
+Cover points
+------------
+
+The points below must each be hit at least once in a coverage run, or the
+target fails. They are ``cover property`` statements in
+``dv/coverage/shk_cover.sv``, bound into the block's units, and most of them
+watch the block's pins. The sequencer's error codes count when the testbench
+reads them from ``IST_STATUS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Seen when
+   * - ``cover_tap_idcode``
+     - a Capture-DR under IDCODE
+   * - ``cover_tap_setup``
+     - an Update-DR under SETUP
+   * - ``cover_tap_pinbus``
+     - an Update-DR under PINBUS
+   * - ``cover_tap_bypass``
+     - a Shift-DR under BYPASS (``1111``)
+   * - ``cover_tap_unlisted``
+     - a Shift-DR under a code that the instruction table does not list
+   * - ``cover_tap_reset_by_tms``
+     - Test-Logic-Reset entered by TMS
+   * - ``cover_tap_trst``
+     - ``i_trst_n`` low while ``i_rst_n`` is high
+   * - ``cover_capture_handshake``
+     - a capture request acknowledged by a core
+   * - ``cover_node_fail``
+     - a node's ``fail`` sets
+   * - ``cover_node_overrun``
+     - a node's ``overrun`` sets
+   * - ``cover_node_framing``
+     - a node's ``framing`` sets
+   * - ``cover_dropped_system_access``
+     - a system request in a cycle with ``o_mem_ready`` low
+   * - ``cover_background_solid``
+     - a March access with the solid background
+   * - ``cover_background_checkerboard``
+     - a March access with the checkerboard background
+   * - ``cover_background_row_stripe``
+     - a March access with the row-stripe background
+   * - ``cover_background_column_stripe``
+     - a March access with the column-stripe background
+   * - ``cover_march_refused``
+     - a March start is refused
+   * - ``cover_two_collars_fail``
+     - records of two collars of one controller wait in the same cycle
+   * - ``cover_fifo_full_pause``
+     - a fault FIFO is full during a run, so the March pauses
+   * - ``cover_fifo_pop_when_full``
+     - a record is removed from a full fault FIFO
+   * - ``cover_order_rrcc_wins``
+     - the solution of a repaired slot is candidate 0 (RRCC)
+   * - ``cover_order_rcrc_wins``
+     - the solution of a repaired slot is candidate 1 (RCRC)
+   * - ``cover_order_rccr_wins``
+     - the solution of a repaired slot is candidate 2 (RCCR)
+   * - ``cover_order_crrc_wins``
+     - the solution of a repaired slot is candidate 3 (CRRC)
+   * - ``cover_order_crcr_wins``
+     - the solution of a repaired slot is candidate 4 (CRCR)
+   * - ``cover_order_ccrr_wins``
+     - the solution of a repaired slot is candidate 5 (CCRR)
+   * - ``cover_unrepairable``
+     - a slot's status is unrepairable
+   * - ``cover_load_error``
+     - the fuse load ends with ``load_error``
+   * - ``cover_apply``
+     - an Apply ends
+   * - ``cover_otp_program``
+     - the OTP takes a program request
+   * - ``cover_program_ok``
+     - a Program ends with error code 0
+   * - ``cover_program_load_error``
+     - a Program ends with error code 1 (last load had an error)
+   * - ``cover_program_fuse_full``
+     - a Program ends with error code 2 (fuse-full)
+   * - ``cover_program_mismatch``
+     - a Program ends with error code 3 (read-back mismatch)
+   * - ``cover_program_disabled``
+     - a Program ends with error code 4 (``program_enable`` is 0)
+   * - ``cover_program_busy``
+     - a Program ends with error code 5 (another operation in progress)
+   * - ``cover_ist_end``
+     - a run ends at END with error 0
+   * - ``cover_ist_read_error``
+     - a run ends with error 1 (AXI read error)
+   * - ``cover_ist_write_error``
+     - a run ends with error 2 (AXI write error)
+   * - ``cover_ist_unknown_command``
+     - a run ends with error 3 (unknown command)
+   * - ``cover_ist_timeout``
+     - a run ends with error 4 (WAIT_DONE timeout)
+   * - ``cover_ist_preempted``
+     - a run ends with error 5 (preempted by the TAP)
+   * - ``cover_ist_refused``
+     - a run ends with error 6 (start refused)
+   * - ``cover_axi_two_reads_open``
+     - two read bursts are outstanding
+   * - ``cover_axi_read_held``
+     - read data waits with ``o_axi_rready`` low
+   * - ``cover_axi_read_error``
+     - a read beat has an error response
+   * - ``cover_axi_write_error``
+     - a write response is an error
+   * - ``cover_apb_unmapped``
+     - an access to an unmapped word address completes with ``pslverr``
+   * - ``cover_apb_misaligned``
+     - an access to an address that is not a multiple of 4 completes with
+       ``pslverr``
+   * - ``cover_irq_clear_and_set``
+     - a W1C write of ``ist_done`` completes in the cycle in which a write
+       response arrives

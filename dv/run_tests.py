@@ -10,6 +10,7 @@ import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -18,6 +19,8 @@ PASS_LINE = "TEST PASSED"
 FAIL_LINE = "TEST FAILED"
 DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 1800
+COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
+COVERAGE_FILE = "coverage.dat"
 
 
 class Test:
@@ -161,6 +164,23 @@ def with_top(command, top):
             for index, word in enumerate(command)]
 
 
+# The cover points bind into the units of the block under either testbench.
+COVER_SOURCE = os.path.join(ROOT, "dv", "coverage", "shk_cover.sv")
+
+
+# In coverage mode every entry runs on a Verilator build with coverage, and entries
+# that differ only in their simulator or start state run once.
+def coverage_tests(tests):
+    chosen = {}
+    for test in tests:
+        test.simulator = "verilator"
+        test.build_options += COVERAGE_OPTIONS + [COVER_SOURCE]
+        key = (test.name, test.seed, test.top, tuple(sorted(test.build_options)),
+               tuple(test.plusargs))
+        chosen.setdefault(key, test)
+    return list(chosen.values())
+
+
 def model_files():
     return sorted(glob.glob(os.path.join(ROOT, "dv", "model", "*.c")))
 
@@ -203,7 +223,12 @@ def compile_model(folder, jobs):
     return [archive], ""
 
 
-def do_build(build, args, check_command, model_archive):
+def do_build(build, args, check_command, model_archive, slots):
+    with slots:
+        return build_one(build, args, check_command, model_archive)
+
+
+def build_one(build, args, check_command, model_archive):
     os.makedirs(build.folder, exist_ok=True)
     log = os.path.join(build.folder, "build.log")
     if build.simulator == "verilator":
@@ -259,6 +284,8 @@ def do_run(test, build, args, run_command, random_init):
     if test.simulator == "verilator":
         command = [os.path.join(build.folder, "V" + build.top), f"+verilator+seed+{test.seed}",
                    "+verilator+rand+reset+2"] + plusargs
+        if args.coverage:
+            command.append(f"+verilator+coverage+file+{COVERAGE_FILE}")
     else:
         command = [word.replace("{seed}", str(test.seed))
                    for word in with_top(run_command, build.top)]
@@ -295,6 +322,10 @@ def main():
                         help="run the tests on this memory table")
     parser.add_argument("--simulator", choices=["any", "main", "verilator"], default="any",
                         help="run only the tests on this simulator")
+    parser.add_argument("--builds", type=int, default=0,
+                        help="builds at a time, to bound memory (default all at once)")
+    parser.add_argument("--coverage", action="store_true",
+                        help="run every test on Verilator with line, branch and user coverage")
     args = parser.parse_args()
     args.rtl = os.path.abspath(args.rtl)
     args.out = os.path.abspath(args.out)
@@ -321,6 +352,8 @@ def main():
         tests = [test for test in tests if test.simulator == wanted]
     if args.table != "all":
         tests = [test for test in tests if test.default_table == (args.table == "default")]
+    if args.coverage:
+        tests = coverage_tests(tests)
 
     os.makedirs(args.out, exist_ok=True)
     taken = set()
@@ -343,8 +376,9 @@ def main():
         if model_archive is None:
             print(f"run_tests: {reason}", flush=True)
     # Tests start as soon as their own build is done, so a slow build holds up no other.
+    slots = threading.Semaphore(args.builds or len(builds) or 1)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        pending = {pool.submit(do_build, build, args, check_command, model_archive)
+        pending = {pool.submit(do_build, build, args, check_command, model_archive, slots)
                    for build in builds.values()}
         while pending:
             done, pending = concurrent.futures.wait(

@@ -1,0 +1,340 @@
+// Cover points of the test plan, bound into the block for coverage runs.
+`timescale 1ns / 1ps
+
+// PINS OF THE BLOCK
+module shk_top_cover
+  import shk_pkg::*;
+(
+    input logic clk,
+    input logic i_rst_n,
+    input logic i_trst_n,
+    input logic i_tck,
+    input logic i_tms,
+    input logic i_tdi,
+    input logic [NUM_NODES-1:0] o_core_capture_req,
+    input logic [NUM_NODES-1:0] i_core_capture_ack,
+    input logic [NUM_MEMS-1:0] i_sys_ce,
+    input logic [NUM_MEMS-1:0] o_mem_ready,
+    input logic o_otp_req,
+    input logic o_otp_we,
+    input logic i_otp_ready,
+    input logic o_axi_arvalid,
+    input logic i_axi_arready,
+    input logic i_axi_rvalid,
+    input logic o_axi_rready,
+    input logic [1:0] i_axi_rresp,
+    input logic i_axi_rlast,
+    input logic i_axi_bvalid,
+    input logic o_axi_bready,
+    input logic [1:0] i_axi_bresp,
+    input logic i_apb_psel,
+    input logic i_apb_penable,
+    input logic i_apb_pwrite,
+    input logic [APB_ADDR_W-1:0] i_apb_paddr,
+    input logic [APB_DATA_W-1:0] i_apb_pwdata,
+    input logic [APB_DATA_W-1:0] o_apb_prdata,
+    input logic o_apb_pready,
+    input logic o_apb_pslverr
+);
+
+  localparam logic [APB_ADDR_W-1:0] IST_STATUS = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] IRQ_STATUS = 12'h014;
+
+  // TAP CONTROLLER OF IEEE 1149.1, FOLLOWED FROM THE PINS
+  typedef enum logic [3:0] {
+    TEST_LOGIC_RESET,
+    RUN_TEST_IDLE,
+    SELECT_DR,
+    CAPTURE_DR,
+    SHIFT_DR,
+    EXIT1_DR,
+    PAUSE_DR,
+    EXIT2_DR,
+    UPDATE_DR,
+    SELECT_IR,
+    CAPTURE_IR,
+    SHIFT_IR,
+    EXIT1_IR,
+    PAUSE_IR,
+    EXIT2_IR,
+    UPDATE_IR
+  } tap_state_e;
+
+  tap_state_e tap_state;
+  tap_state_e tap_next;
+  logic [3:0] ir_shift;
+  logic [3:0] instruction;
+  logic tck_last;
+  logic tck_rise;
+
+  assign tck_rise = i_tck && !tck_last;
+
+  always_comb begin
+    case (tap_state)
+      TEST_LOGIC_RESET: tap_next = i_tms ? TEST_LOGIC_RESET : RUN_TEST_IDLE;
+      RUN_TEST_IDLE: tap_next = i_tms ? SELECT_DR : RUN_TEST_IDLE;
+      SELECT_DR: tap_next = i_tms ? SELECT_IR : CAPTURE_DR;
+      CAPTURE_DR: tap_next = i_tms ? EXIT1_DR : SHIFT_DR;
+      SHIFT_DR: tap_next = i_tms ? EXIT1_DR : SHIFT_DR;
+      EXIT1_DR: tap_next = i_tms ? UPDATE_DR : PAUSE_DR;
+      PAUSE_DR: tap_next = i_tms ? EXIT2_DR : PAUSE_DR;
+      EXIT2_DR: tap_next = i_tms ? UPDATE_DR : SHIFT_DR;
+      UPDATE_DR: tap_next = i_tms ? SELECT_DR : RUN_TEST_IDLE;
+      SELECT_IR: tap_next = i_tms ? TEST_LOGIC_RESET : CAPTURE_IR;
+      CAPTURE_IR: tap_next = i_tms ? EXIT1_IR : SHIFT_IR;
+      SHIFT_IR: tap_next = i_tms ? EXIT1_IR : SHIFT_IR;
+      EXIT1_IR: tap_next = i_tms ? UPDATE_IR : PAUSE_IR;
+      PAUSE_IR: tap_next = i_tms ? EXIT2_IR : PAUSE_IR;
+      EXIT2_IR: tap_next = i_tms ? UPDATE_IR : SHIFT_IR;
+      default: tap_next = i_tms ? SELECT_DR : RUN_TEST_IDLE;
+    endcase
+  end
+
+  // The pins are followed in clk, with both resets sampled as levels, because a
+  // reset that is already low when the simulation starts gives no edge.
+  always @(posedge clk) begin
+    tck_last <= i_tck;
+    if (!i_trst_n || !i_rst_n) begin
+      tap_state <= TEST_LOGIC_RESET;
+      instruction <= 4'b0001;
+      ir_shift <= '0;
+    end else if (tck_rise) begin
+      tap_state <= tap_next;
+      if (tap_next == TEST_LOGIC_RESET) instruction <= 4'b0001;
+      if (tap_state == SHIFT_IR) ir_shift <= {i_tdi, ir_shift[3:1]};
+      if (tap_state == UPDATE_IR) instruction <= ir_shift;
+    end
+  end
+
+  cover_tap_idcode :
+  cover property (@(posedge clk) tck_rise && tap_state == CAPTURE_DR && instruction == 4'b0001);
+  cover_tap_setup :
+  cover property (@(posedge clk) tck_rise && tap_state == UPDATE_DR && instruction == 4'b1000);
+  cover_tap_pinbus :
+  cover property (@(posedge clk) tck_rise && tap_state == UPDATE_DR && instruction == 4'b1001);
+  cover_tap_bypass :
+  cover property (@(posedge clk) tck_rise && tap_state == SHIFT_DR && instruction == 4'b1111);
+  cover_tap_unlisted :
+  cover property (@(posedge clk) tck_rise && tap_state == SHIFT_DR &&
+                  !(instruction inside {4'b0001, 4'b1000, 4'b1001, 4'b1111}));
+  cover_tap_reset_by_tms :
+  cover property (@(posedge clk) disable iff (!i_rst_n || !i_trst_n)
+                  tck_rise && tap_state != TEST_LOGIC_RESET && tap_next == TEST_LOGIC_RESET);
+  cover_tap_trst :
+  cover property (@(posedge clk) i_rst_n && !i_trst_n);
+
+  // CORES, MEMORIES AND OTP
+  cover_capture_handshake :
+  cover property (@(posedge clk) disable iff (!i_rst_n) |(o_core_capture_req & i_core_capture_ack));
+  cover_dropped_system_access :
+  cover property (@(posedge clk) disable iff (!i_rst_n) |(i_sys_ce & ~o_mem_ready));
+  cover_otp_program :
+  cover property (@(posedge clk) disable iff (!i_rst_n) o_otp_req && i_otp_ready && o_otp_we);
+
+  // AXI
+  int bursts_open;
+
+  always @(posedge clk) begin
+    if (!i_rst_n) begin
+      bursts_open <= 0;
+    end else begin
+      bursts_open <= bursts_open + int'(o_axi_arvalid && i_axi_arready)
+                     - int'(i_axi_rvalid && o_axi_rready && i_axi_rlast);
+    end
+  end
+
+  cover_axi_two_reads_open :
+  cover property (@(posedge clk) disable iff (!i_rst_n) bursts_open >= 2);
+  cover_axi_read_held :
+  cover property (@(posedge clk) disable iff (!i_rst_n) i_axi_rvalid && !o_axi_rready);
+  cover_axi_read_error :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  i_axi_rvalid && o_axi_rready && i_axi_rresp[1]);
+  cover_axi_write_error :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  i_axi_bvalid && o_axi_bready && i_axi_bresp[1]);
+
+  // APB
+  logic apb_done;
+  logic status_read;
+
+  assign apb_done = i_apb_psel && i_apb_penable && o_apb_pready;
+  assign status_read = apb_done && !i_apb_pwrite && i_apb_paddr == IST_STATUS && o_apb_prdata[1];
+
+  cover_apb_unmapped :
+  cover property (@(posedge clk) apb_done && o_apb_pslverr && i_apb_paddr[1:0] == 2'b00);
+  cover_apb_misaligned :
+  cover property (@(posedge clk) apb_done && o_apb_pslverr && i_apb_paddr[1:0] != 2'b00);
+  cover_irq_clear_and_set :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  apb_done && i_apb_pwrite && i_apb_paddr == IRQ_STATUS && i_apb_pwdata[0] &&
+                  i_axi_bvalid && o_axi_bready);
+
+  // SEQUENCER RESULTS
+  cover_ist_end :
+  cover property (@(posedge clk) status_read && o_apb_prdata[15:8] == 8'd0);
+  cover_ist_read_error :
+  cover property (@(posedge clk) status_read && o_apb_prdata[15:8] == 8'd1);
+  cover_ist_write_error :
+  cover property (@(posedge clk) status_read && o_apb_prdata[15:8] == 8'd2);
+  cover_ist_unknown_command :
+  cover property (@(posedge clk) status_read && o_apb_prdata[15:8] == 8'd3);
+  cover_ist_timeout :
+  cover property (@(posedge clk) status_read && o_apb_prdata[15:8] == 8'd4);
+  cover_ist_preempted :
+  cover property (@(posedge clk) status_read && o_apb_prdata[15:8] == 8'd5);
+  cover_ist_refused :
+  cover property (@(posedge clk) status_read && o_apb_prdata[15:8] == 8'd6);
+
+endmodule
+
+// NODES
+module shk_node_cover (
+    input logic clk,
+    input logic i_rst_n,
+    input logic o_fail,
+    input logic o_overrun,
+    input logic o_framing_error
+);
+
+  cover_node_fail :
+  cover property (@(posedge clk) disable iff (!i_rst_n) $rose(o_fail));
+  cover_node_overrun :
+  cover property (@(posedge clk) disable iff (!i_rst_n) $rose(o_overrun));
+  cover_node_framing :
+  cover property (@(posedge clk) disable iff (!i_rst_n) $rose(o_framing_error));
+
+endmodule
+
+// MARCH CONTROLLERS
+module shk_mbc_cover
+  import shk_pkg::*;
+(
+    input logic clk,
+    input logic i_rst_n,
+    input logic o_busy,
+    input logic o_refused,
+    input logic i_record_ready,
+    input logic [MEMS_PER_CTRL-1:0] i_rec_valid,
+    input mem_op_t o_op
+);
+
+  cover_fifo_full_pause :
+  cover property (@(posedge clk) disable iff (!i_rst_n) o_busy && !i_record_ready);
+  cover_two_collars_fail :
+  cover property (@(posedge clk) disable iff (!i_rst_n) $countones(i_rec_valid) >= 2);
+  cover_march_refused :
+  cover property (@(posedge clk) disable iff (!i_rst_n) $rose(o_refused));
+  cover_background_solid :
+  cover property (@(posedge clk) disable iff (!i_rst_n) o_op.valid && o_op.background == 2'd0);
+  cover_background_checkerboard :
+  cover property (@(posedge clk) disable iff (!i_rst_n) o_op.valid && o_op.background == 2'd1);
+  cover_background_row_stripe :
+  cover property (@(posedge clk) disable iff (!i_rst_n) o_op.valid && o_op.background == 2'd2);
+  cover_background_column_stripe :
+  cover property (@(posedge clk) disable iff (!i_rst_n) o_op.valid && o_op.background == 2'd3);
+
+endmodule
+
+// FAULT FIFOS
+module shk_fifo_cover (
+    input logic clk,
+    input logic i_rst_n,
+    input logic o_ready,
+    input logic i_pop,
+    input logic o_head_valid
+);
+
+  cover_fifo_pop_when_full :
+  cover property (@(posedge clk) disable iff (!i_rst_n) !o_ready && i_pop && o_head_valid);
+
+endmodule
+
+// ANALYSIS ENGINES
+module shk_engine_cover
+  import shk_pkg::*;
+(
+    input logic clk,
+    input logic i_rst_n,
+    input logic [MEMS_PER_CTRL-1:0][1:0] o_status,
+    input logic repaired_shown,  // the solution shown is of a repaired slot
+    input logic [NUM_CANDIDATES-1:0] best
+);
+
+  cover_order_rrcc_wins :
+  cover property (@(posedge clk) disable iff (!i_rst_n) repaired_shown && best[0]);
+  cover_order_rcrc_wins :
+  cover property (@(posedge clk) disable iff (!i_rst_n) repaired_shown && best[1]);
+  cover_order_rccr_wins :
+  cover property (@(posedge clk) disable iff (!i_rst_n) repaired_shown && best[2]);
+  cover_order_crrc_wins :
+  cover property (@(posedge clk) disable iff (!i_rst_n) repaired_shown && best[3]);
+  cover_order_crcr_wins :
+  cover property (@(posedge clk) disable iff (!i_rst_n) repaired_shown && best[4]);
+  cover_order_ccrr_wins :
+  cover property (@(posedge clk) disable iff (!i_rst_n) repaired_shown && best[5]);
+  cover_unrepairable :
+  cover property (@(posedge clk) disable iff (!i_rst_n) |{o_status[0] == REPAIR_UNREPAIRABLE,
+                                                           o_status[1] == REPAIR_UNREPAIRABLE,
+                                                           o_status[2] == REPAIR_UNREPAIRABLE,
+                                                           o_status[3] == REPAIR_UNREPAIRABLE,
+                                                           o_status[4] == REPAIR_UNREPAIRABLE,
+                                                           o_status[5] == REPAIR_UNREPAIRABLE,
+                                                           o_status[6] == REPAIR_UNREPAIRABLE,
+                                                           o_status[7] == REPAIR_UNREPAIRABLE});
+
+endmodule
+
+// FUSE MANAGER
+module shk_fuse_cover
+  import shk_pkg::*;
+(
+    input logic clk,
+    input logic i_rst_n,
+    input fuse_status_t o_fuse_status
+);
+
+  logic program_ended;
+
+  assign program_ended = o_fuse_status.program_done && !o_fuse_status.program_busy;
+
+  cover_load_error :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  o_fuse_status.load_done && o_fuse_status.load_error);
+  cover_apply :
+  cover property (@(posedge clk) disable iff (!i_rst_n) $fell(o_fuse_status.apply_busy));
+  cover_program_ok :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  program_ended && o_fuse_status.program_error == PROG_OK);
+  cover_program_load_error :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  program_ended && o_fuse_status.program_error == PROG_LOAD_ERROR);
+  cover_program_fuse_full :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  program_ended && o_fuse_status.program_error == PROG_FUSE_FULL);
+  cover_program_mismatch :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  program_ended && o_fuse_status.program_error == PROG_MISMATCH);
+  cover_program_disabled :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  program_ended && o_fuse_status.program_error == PROG_DISABLED);
+  cover_program_busy :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  program_ended && o_fuse_status.program_error == PROG_BUSY);
+
+endmodule
+
+// BINDINGS
+bind shk_top shk_top_cover u_top_cover (.*);
+bind shk_node shk_node_cover u_node_cover (.*);
+bind shk_mbc shk_mbc_cover u_mbc_cover (.*);
+bind shk_bira_fifo shk_fifo_cover u_fifo_cover (.*);
+bind shk_rep shk_fuse_cover u_fuse_cover (.*);
+// The winner is taken from the engine's choice of solution, which no port shows.
+bind shk_bira_engine shk_engine_cover u_engine_cover (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .o_status(o_status),
+    .repaired_shown(solution_shown && status_r[slot_r] == REPAIR_REPAIRED),
+    .best(best)
+);
