@@ -1,19 +1,21 @@
 Test plan
 =========
 
-Every test runs at the top level against the behavioural models of the
-testbench: cores with scan chains and clock controllers, memories with spares
-and faults, the OTP, an AXI4 memory, a TAP driver and an APB driver. Expected
-values come from the C reference model over DPI-C, written from the
-specification alone: the stream predictor, the March simulator, the exhaustive
-spare allocator and the fuse record encoder and decoder.
+Every top-level test runs against the behavioural models of the testbench:
+cores with scan chains and clock controllers, memories with spares and faults,
+the OTP, an AXI4 memory, a TAP driver and an APB driver. Expected values come
+from the C reference model over DPI-C, written from the specification alone:
+the stream predictor, the March simulator, the analysis engine model, the
+exhaustive spare allocator and the fuse record encoder and decoder. The
+analysis engine also has a testbench of its own.
 
-Tests run on fixed seeds with ``make test``. Names in the lists under
-``dv/tests`` are the tests that exist. The rest of this plan is work for the
-units that are not built yet.
+Tests run on fixed seeds with ``make test``. The lists under ``dv/tests`` name
+every test, its seeds and its build options. Entries marked ``table=default``
+run with ``make test-default-table``, and ``make repair-rate`` runs the
+engine's testbench over 10,000 fault maps.
 
-Existing tests
---------------
+Tests
+-----
 
 .. list-table::
    :header-rows: 1
@@ -34,59 +36,49 @@ Existing tests
    * - Memory test
      - ``mem_marchc_one``, ``mem_marchc_eight``, ``mem_marchc_groups``,
        ``mem_fault_types``, ``mem_programmed``, ``mem_hold_lat1``,
-       ``mem_hold_lat2``, ``mem_faillog_drain``, ``mem_status_poll``,
-       ``mem_chain``, ``mem_chain_lock``, ``mem_system_port``,
-       ``mem_reset_midmarch``, ``mem_reset_lat2``, and ``mem_default_table``
-       outside CI
+       ``mem_hold_lat2`` (a pause on a full FIFO spanning an address-direction
+       change), ``mem_faillog_drain``, ``mem_status_poll``, ``mem_chain``,
+       ``mem_chain_lock``, ``mem_system_port``, ``mem_reset_midmarch``,
+       ``mem_reset_lat2``, ``mem_default_table``
+   * - Analysis engine alone
+     - ``engine_*`` against the C engine model, with single-cell, row, I/O and
+       cluster faults, faults beyond the spares, replaced lines, back-to-back
+       records of one slot, all slots interleaved, each order winning, reset
+       in mid-stream, and ``engine_repair_rate`` on 400 maps
+   * - Redundancy analysis
+     - ``bira_repair_flow``, ``bira_orders``, ``bira_must_repair``,
+       ``bira_unrepairable``, ``bira_replaced``, ``bira_reset_mid``,
+       ``bira_fifo_fill``, ``bira_start_refused``, ``bira_build_off``
+   * - Fuse manager
+     - ``fuse_load_timing``, ``fuse_load_error``, ``fuse_skip_override``,
+       ``fuse_load_resets``, ``fuse_program_reset``, ``fuse_verify_program``,
+       ``fuse_two_rounds``, ``fuse_full``, ``fuse_mismatch``,
+       ``fuse_mismatch_reload``, ``fuse_refusals``, ``fuse_repair_flow``
+   * - Sequencer and registers
+     - ``ist_regs_header``, ``ist_regs``, ``ist_play_stream``,
+       ``ist_play_rate``, ``ist_march_wait``, ``ist_tap_preempt``,
+       ``ist_pinbus_preempt``, ``ist_errors``, ``ist_resets``,
+       ``ist_irq_contention``, ``ist_faillog_pop``, ``ist_unit_status``,
+       ``ist_build_ist0``
 
-Planned tests
--------------
+Formal
+------
 
-Redundancy analysis:
+``make formal`` runs SymbiYosys on small configurations, and every proof
+states its depth. The concurrent assertions of the RTL carry the same
+properties where they can be written in one unit, and the top-level tests
+check the rest against the C models.
 
-- must-repair rows and I/Os, allocation in each of the six orders, faults
-  beyond the spares, and results against the exhaustive allocator;
-- a stuck I/O after a fused row repair, and a row fault after a fused I/O
-  repair: the memory is repaired with the free spare, and only a fault in a
-  replaced row and a replaced I/O at once is unrepairable;
-- 10,000 seeded maps of single-cell, row, I/O and cluster faults, with the
-  repair rate against the allocator (target 98 %), outside CI.
-
-Fuse manager:
-
-- a full fuse loads within 2,000 cycles of reset release;
-- good records followed by a bad CRC or an invalid index: the good records
-  load, the error is flagged, Program is refused;
-- skip records are passed over, and a later record for a memory overrides an
-  earlier one;
-- reset in mid-Program at every word, then load and Program again: skip
-  records cover the partial record and the list stays readable;
-- TRST and reset during the load;
-- repair, Apply, verify run, Program, reset, load: the repair is present;
-- two rounds of test, Apply and Program on two controllers, each using every
-  spare: the second Program writes only the second controller's records;
-- Apply and Program refused during a March, during the load and with the
-  chain SIB open; every memory blocked while the loader owns the chain;
-- fuse-full writes nothing.
-
-Sequencer and registers:
-
-- PLAY then SCAN: the read-back fail counts equal the model's final counts;
-- the TAP preempts a running sequence after its SCANs opened SIBs, and its
-  first scan reads the closed-network length;
-- AXI read and write errors, unknown command, WAIT_DONE timeout and lock,
-  each with its error code, result block and interrupt;
-- PLAY at one word per cycle with AXI read latency up to 16 cycles;
-- an APB W1C write and a hardware set of the same interrupt bit in one cycle;
-- unmapped addresses answer with ``pslverr``, and no access completes during
-  reset.
-
-Formal, at small sizes, each property also as SVA in simulation:
-
-- every stimulus bit reaches its channel exactly once and in order;
-- no spare is assigned twice, and no uncovered fault is reported repaired;
-- the repair chain receives exactly the decoded fuse content;
-- the hold loses and duplicates no record, at read latency 1 and 2.
+- The analysis candidate update covers every record and never assigns a spare
+  twice (unbounded), and the engine feeds each update with its slot's own
+  state (unbounded).
+- Every stimulus bit reaches its channel exactly once and in order, at two
+  channels and slices of one or two words (depth 20).
+- The fuse record parser agrees with a decoder written from the
+  specification (depth 15). The second load pass onto the chain is not
+  proved.
+- The hold loses and duplicates no record, at read latency 1 and 2
+  (unbounded).
 
 Coverage
 --------
