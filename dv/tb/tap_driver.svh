@@ -19,6 +19,8 @@ int tck_half = 2;  // TCK half period in clk cycles
 bit tap_sample_early = 1'b0;  // also sample TDO one clk before the rising edge
 bit tap_check_tdo_en = 1'b1;
 int tap_settle_cycles = 4;  // clk cycles after a scan, so its update has acted
+int tap_pause_at = -1;  // the next IR or DR scan pauses after this many shifts, once
+int tap_pause_cycles = 3;  // TCK cycles spent in Pause-DR or Pause-IR
 
 tap_state_t tap_state = TAP_RESET_STATE;
 logic [3:0] tap_ir_model = IR_IDCODE;
@@ -79,6 +81,15 @@ task automatic tap_settle();
   repeat (tap_settle_cycles) @(negedge clk);
 endtask
 
+// From Exit1 through Pause and Exit2, then back to Shift or on to Update
+task automatic tap_pause(input bit resume);
+  logic tdo;
+  tap_clock(1'b0, 1'b0, 1'b0, tdo);
+  repeat (tap_pause_cycles) tap_clock(1'b0, 1'b0, 1'b0, tdo);
+  tap_clock(1'b1, 1'b0, 1'b0, tdo);
+  tap_clock(!resume, 1'b0, 1'b0, tdo);
+endtask
+
 // SCAN ENGINE
 // Every TCK cycle is driven by this one process. The scan tasks below only
 // hand it a job, so that a simulator which inlines tasks does not copy the
@@ -112,10 +123,15 @@ initial begin : tap_engine
   logic tdo;
   logic din;
   bit   last;
+  bit   pause;
+  int   pause_at;
   forever begin
     wait (tap_job_pending);
     tap_job_dout = 'x;
     tap_job_short_dout = 'x;
+    pause_at = tap_job_kind == TAP_JOB_DR_BEGIN ? -1 : tap_pause_at;
+    if (tap_job_kind != TAP_JOB_RESET) tap_pause_at = -1;
+    if (pause_at > tap_job_bits) tb_error("TAP driver: pause after the last shift");
     if (tap_job_kind == TAP_JOB_RESET) begin
       repeat (5) tap_clock(1'b1, 1'b0, 1'b0, tdo);
       tap_model_trst();
@@ -126,24 +142,30 @@ initial begin : tap_engine
       if (tap_state == TAP_RESET_STATE) tap_clock(1'b0, 1'b0, 1'b0, tdo);
       tap_state = TAP_IDLE;
 
-      // Select-DR, Select-IR for an instruction, Capture, Shift
+      // Select-DR, Select-IR for an instruction, Capture
       tap_clock(1'b1, 1'b0, 1'b0, tdo);
       if (tap_job_kind == TAP_JOB_IR) tap_clock(1'b1, 1'b0, 1'b0, tdo);
       tap_clock(1'b0, 1'b0, 1'b0, tdo);
-      tap_clock(1'b0, 1'b0, 1'b0, tdo);
+
+      // Shift, or Exit1 straight from Capture when no shift comes first
+      tap_clock(tap_job_bits == 0 || pause_at == 0, 1'b0, 1'b0, tdo);
+      if (pause_at == 0) tap_pause(tap_job_bits > 0);
       for (int i = 0; i < tap_job_bits; i++) begin
-        last = i == tap_job_bits - 1 && tap_job_kind != TAP_JOB_DR_BEGIN;
-        din  = tap_job_short ? tap_job_short_din[i] : tap_job_din[i];
+        pause = i == pause_at - 1;
+        last  = (i == tap_job_bits - 1 && tap_job_kind != TAP_JOB_DR_BEGIN) || pause;
+        din   = tap_job_short ? tap_job_short_din[i] : tap_job_din[i];
         tap_clock(last, din, 1'b1, tdo);
         if (tap_job_short) tap_job_short_dout[i] = tdo;
         else tap_job_dout[i] = tdo;
+        if (pause) tap_pause(i < tap_job_bits - 1);
       end
 
-      // Exit1, Update, Run-Test/Idle
+      // Exit1, Update, Run-Test/Idle. A pause after the last shift leaves
+      // Exit2 for Update.
       if (tap_job_kind == TAP_JOB_DR_BEGIN) begin
         tap_state = TAP_SHIFT_DR_STATE;
       end else begin
-        tap_clock(1'b1, 1'b0, 1'b0, tdo);
+        if (pause_at != tap_job_bits) tap_clock(1'b1, 1'b0, 1'b0, tdo);
         tap_clock(1'b0, 1'b0, 1'b0, tdo);
       end
     end

@@ -650,6 +650,85 @@ task automatic fuse_mismatch_round(input int place, input bit leftover);
   repair_verify(2);
 endtask
 
+// LEFTOVER BITS ENDING ON A WORD BOUNDARY
+// The last set bit after the list end is bit 31 of a word: the word of the
+// list end, a later word where the skip records end exactly on the next word
+// boundary, and the last fuse bit, which leaves no room (fuse-full).
+task automatic fuse_boundary_round(input int round);
+  int memories[2] = '{2, 5};
+  logic [37:0] applied[MEMORIES];
+  int old_end;
+  int last;
+  int word;
+  int expected_code;
+
+  // a list with an even end, so that six-bit skips can end on a word boundary
+  do begin
+    fuse_image_clear();
+    repeat ($urandom_range(3, 1)) begin
+      int m = $urandom_range(MEMORIES - 1);
+      void'(fuse_image_append(m, longint'(fuse_random_value(m, $urandom_range(15)))));
+    end
+    old_end = fuse_image_cursor();
+  end while (round == 1 && old_end % 2 != 0);
+
+  case (round)
+    0: word = (old_end % OTP_DATA_W == OTP_DATA_W - 1) ? old_end / OTP_DATA_W + 1 :
+        old_end / OTP_DATA_W;
+    1: begin
+      word = old_end / OTP_DATA_W + 1;
+      while ((OTP_DATA_W * (word + 1) - old_end) % 6 != 0) word++;
+    end
+    default: word = OTP_WORDS - 1;
+  endcase
+  last = OTP_DATA_W * word + OTP_DATA_W - 1;
+  for (int k = old_end + 1; k < last; k++) begin
+    if ($urandom_range(3) == 0) fuse_image_set_bit(k, 1);
+  end
+  fuse_image_set_bit(last, 1);
+  expected_code = round < 2 ? PROGRAM_OK : PROGRAM_FULL;
+  $display("list end %0d, last leftover bit %0d (bit %0d of word %0d), skips to %0d", old_end,
+           last, last % OTP_DATA_W, word, old_end + 6 * ((last - old_end + 6) / 6));
+  fuse_load_image();
+  if (repair_load_error || repair_fuse_used != old_end) begin
+    tb_error($sformatf("the list parses to bit %0d with load_error %b, expected %0d",
+                       repair_fuse_used, repair_load_error, old_end));
+  end
+
+  // soft repairs of two memories, then Program over the leftover bits
+  mem_init();
+  repair_model_reset();
+  foreach (memories[i]) begin
+    int m = memories[i];
+    plan_enable[m] = 1'b1;
+    fuse_cell_fault(m, 1 + i, 2 + i);
+    fuse_cell_fault(m, (1 << spec_row_bits(m)) - 2 - i, 7 - i, 0);
+  end
+  fuse_test_and_apply(0);
+  for (int m = 0; m < MEMORIES; m++) applied[m] = repair_value[m];
+  repair_program(expected_code);
+  if (expected_code != PROGRAM_OK) return;
+  if (fuse_program_skips() == 0) tb_error("no skip records over the leftover bits");
+
+  repair_reset(1'b1);
+  if (repair_load_error || repair_fuse_used != fuse_program_end()) begin
+    tb_error($sformatf("after Program the list parses to bit %0d with load_error %b, expected %0d",
+                       repair_fuse_used, repair_load_error, fuse_program_end()));
+  end
+  foreach (memories[i]) begin
+    int m = memories[i];
+    if (repair_value[m] !== 38'(fuse_value_recorded(m, longint'(applied[m])))) begin
+      tb_error($sformatf("memory %0d loads %s, expected %s", m, repair_text(repair_value[m]),
+                         repair_text(applied[m])));
+    end
+  end
+endtask
+
+task automatic test_fuse_leftover_boundary();
+  repair_init();
+  for (int round = 0; round < 3; round++) fuse_boundary_round(round);
+endtask
+
 task automatic test_fuse_mismatch_reload();
   repair_init();
   fuse_mismatch_round(STUCK_SKIP, 1'b1);
@@ -786,6 +865,7 @@ task automatic run_fuse_test(input string name, output bit found);
     "fuse_full": test_fuse_full();
     "fuse_mismatch": test_fuse_mismatch();
     "fuse_mismatch_reload": test_fuse_mismatch_reload();
+    "fuse_leftover_boundary": test_fuse_leftover_boundary();
     "fuse_refusals": test_fuse_refusals();
     "fuse_repair_flow": test_fuse_repair_flow();
     default: found = 1'b0;

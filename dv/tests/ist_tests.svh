@@ -535,6 +535,124 @@ task automatic test_ist_errors();
   ist_finish_checks();
 endtask
 
+// RESULT WRITES OUTSTANDING AFTER END
+// Every write response of the result block is held until the sequencer has
+// passed END. Waits until every issued write has its data in and its
+// response held.
+task automatic ist_wait_writes_held();
+  int stable = 0;
+  int waited = 0;
+  while (stable < 30 && waited < 5000) begin
+    @(negedge clk);
+    waited++;
+    if (u_axi_mem.responses.size() > 0 && u_axi_mem.writes.size() == 0 && !o_axi_awvalid &&
+        !o_axi_wvalid)
+      stable++;
+    else stable = 0;
+  end
+  if (stable < 30) tb_error("no held write response");
+endtask
+
+// A recorded scan and END, started with the responses held. Returns once the
+// recorded words wait for their responses and END has been fetched.
+task automatic ist_start_held(input logic [31:0] prog_addr, input logic [31:0] result_addr,
+                              output int end_command);
+  int no_slots[$];
+  logic [31:0] end_addr;
+  bit fetched;
+  ist_program_reset();
+  void'(ist_put_open(no_slots, 1'b1));
+  end_command = ist_put_end();
+  ist_load(prog_addr, result_addr);
+  u_axi_mem.read_log.delete();
+  u_axi_mem.write_log.delete();
+  u_axi_mem.b_hold_until = bus_cycle + 1_000_000;
+  ist_start();
+  ist_wait_writes_held();
+  wait_cycles(200);
+  fetched  = 1'b0;
+  end_addr = ist_command_addr(end_command);
+  foreach (u_axi_mem.read_log[i]) begin
+    if (end_addr >= u_axi_mem.read_log[i].addr &&
+        end_addr <= u_axi_mem.read_log[i].addr + 32'(4 * u_axi_mem.read_log[i].len))
+      fetched = 1'b1;
+  end
+  if (!fetched) tb_error("END was not fetched while the recorded words were held");
+  foreach (u_axi_mem.write_log[i]) begin
+    if (u_axi_mem.write_log[i].addr < result_addr + 8) begin
+      tb_error($sformatf(
+               "result word at %h written before the recorded words had responses",
+               u_axi_mem.write_log[i].addr
+               ));
+    end
+  end
+  reg_expect("IST_STATUS", reg_put("IST_STATUS.busy", 1), 0, reg_put("IST_STATUS.busy", 1
+             ) | reg_put("IST_STATUS.done", 1));
+endtask
+
+task automatic test_ist_result_outstanding();
+  seg_array_t rvalues;
+  logic [31:0] word;
+  int end_command;
+  int errors;
+  bit done;
+
+  ist_prepare(4, 100);
+  reg_write("IRQ_ENABLE", reg_put("IRQ_ENABLE.ist_done", 1));
+
+  // the TAP takes the network after END, responses good
+  $display("TAP after END with the recorded words outstanding");
+  ist_start_held(32'h0070_0000, 32'h0071_0000, end_command);
+  tap_ir(IR_SETUP);
+  wait_cycles(20);
+  u_axi_mem.b_hold_until = bus_cycle + 2;
+  ist_wait(IST_WAIT_LIMIT, done);
+  ist_check_end(5, end_command, ist_recorded_words);
+  ist_scan_values(0, rvalues);
+  tap_ir(IR_BYPASS);
+
+  // an error response on the last recorded word, released after END
+  $display("write error on a recorded word outstanding after END");
+  errors = u_axi_mem.write_errors_sent;
+  u_axi_mem.inject_write_error(32'h0073_0000 + 32'(4 * (2 + 2)), 2'b10);
+  ist_start_held(32'h0072_0000, 32'h0073_0000, end_command);
+  u_axi_mem.b_hold_until = bus_cycle + 2;
+  ist_wait(IST_WAIT_LIMIT, done);
+  if (u_axi_mem.write_errors_sent != errors + 1) tb_error("the error response was not sent");
+  word = ist_result_word(0);
+  if (!u_axi_mem.word_written(ist_result_addr) || word[7:0] != 8'd2 || word[8] !== 1'b1) begin
+    tb_error($sformatf("result word 0 is %h after a write error past END, expected error 2", word));
+  end
+  ist_check_end(2, end_command, 0, 1'b0);
+  word = ist_result_word(1);
+  if (!u_axi_mem.word_written(ist_result_addr + 4) || word !== ist_command_addr(end_command)) begin
+    tb_error($sformatf(
+             "result word 1 is %h, expected END at %h", word, ist_command_addr(end_command)));
+  end
+
+  // the error comes first and the TAP takes the network while the header waits
+  $display("write error past END, then the TAP with the header outstanding");
+  errors = u_axi_mem.write_errors_sent;
+  u_axi_mem.inject_write_error(32'h0075_0000 + 32'(4 * 2), 2'b11);
+  ist_start_held(32'h0074_0000, 32'h0075_0000, end_command);
+  u_axi_mem.b_hold_until = bus_cycle + 2;
+  wait (u_axi_mem.write_errors_sent == errors + 1);
+  u_axi_mem.b_hold_until = bus_cycle + 1_000_000;
+  ist_wait_writes_held();
+  if (!u_axi_mem.word_written(ist_result_addr)) tb_error("the header was not issued");
+  tap_ir(IR_SETUP);
+  wait_cycles(20);
+  u_axi_mem.b_hold_until = bus_cycle + 2;
+  ist_wait(IST_WAIT_LIMIT, done);
+  word = ist_result_word(0);
+  if (word[7:0] != 8'd2)
+    tb_error($sformatf("result word 0 is %h, expected the first cause 2", word));
+  ist_check_end(2, end_command, 0, 1'b0);
+  tap_ir(IR_BYPASS);
+  u_axi_mem.b_hold_until = -1;
+  ist_finish_checks();
+endtask
+
 // RESETS
 // i_rst_n alone in a PLAY, with an APB access waiting through the reset,
 // then a run started at once. i_trst_n in a PLAY, which it must not disturb.
@@ -891,6 +1009,94 @@ task automatic test_ist_regs();
   ist_finish_checks();
 endtask
 
+// MISALIGNED ACCESSES
+// Offsets 1 to 3 of mapped registers answer with pslverr, and a write there
+// changes nothing, a W1C bit and a keyed command included.
+task automatic test_ist_regs_misaligned();
+  string names[$] = '{
+      "BUILD",
+      "IST_CTRL",
+      "IST_STATUS",
+      "IST_PROG_ADDR",
+      "IST_RESULT_ADDR",
+      "IRQ_STATUS",
+      "IRQ_ENABLE",
+      "FUSE_STATUS",
+      "UNFUSED",
+      "NODE_STATUS"
+  };
+  logic [31:0] expected[$];
+  logic [31:0] fuse_status;
+  logic [31:0] value;
+  logic [31:0] data;
+  logic [11:0] addr;
+  logic slverr;
+
+  ist_prepare();
+  mem_wait_ready();
+  wait_cycles(4);
+  reg_write("IST_PROG_ADDR", 32'h1234_5670);
+  reg_write("IST_RESULT_ADDR", 32'h0BAD_F00C);
+  reg_write("IRQ_ENABLE", reg_put("IRQ_ENABLE.fuse_done", 1));
+  foreach (names[i]) begin
+    reg_read(names[i], value);
+    expected.push_back(value);
+  end
+  reg_read("FUSE_STATUS", fuse_status);
+  u_axi_mem.read_log.delete();
+
+  // every register of the list, then one of each array
+  for (int offset = 1; offset < 4; offset++) begin
+    foreach (names[i]) begin
+      addr = reg_addr(names[i]) + 12'(offset);
+      apb_read(addr, value, slverr);
+      if (slverr !== 1'b1) tb_error($sformatf("read of %h: pslverr %b", addr, slverr));
+      data = names[i] == "IST_CTRL" ? reg_put("IST_CTRL.start", 1) | reg_put("IST_CTRL.lock", 1) :
+          names[i] == "IRQ_STATUS" ? '1 : ~expected[i] ^ 32'($urandom_range(255));
+      apb_write(addr, data, slverr);
+      if (slverr !== 1'b1) tb_error($sformatf("write of %h to %h: pslverr %b", data, addr, slverr));
+    end
+    addr = reg_addr("BIST_STATUS", 1) + 12'(offset);
+    apb_read(addr, value, slverr);
+    if (slverr !== 1'b1) tb_error($sformatf("read of %h: pslverr %b", addr, slverr));
+    addr = reg_addr("REPAIR_STATUS", 5) + 12'(offset);
+    apb_read(addr, value, slverr);
+    if (slverr !== 1'b1) tb_error($sformatf("read of %h: pslverr %b", addr, slverr));
+    addr = reg_addr("FAILLOG_HEAD", 2) + 12'(offset);
+    apb_read(addr, value, slverr);
+    if (slverr !== 1'b1) tb_error($sformatf("read of %h: pslverr %b", addr, slverr));
+    addr = reg_addr("FAILLOG_POP", 0) + 12'(offset);
+    apb_write(addr, reg_put("FAILLOG_POP.pop", 1), slverr);
+    if (slverr !== 1'b1) tb_error($sformatf("write of pop to %h: pslverr %b", addr, slverr));
+  end
+  wait_cycles(20);
+  foreach (names[i]) reg_expect(names[i], expected[i]);
+  if (o_irq !== 1'b1) tb_error("o_irq low with fuse_done set and enabled");
+  if (u_axi_mem.read_log.size() != 0) tb_error("a misaligned write of start began a run");
+
+  // FUSE_CMD with the key at a misaligned address starts neither Apply nor Program
+  reg_write("IRQ_STATUS", reg_put("IRQ_STATUS.fuse_done", 1));
+  reg_expect("IRQ_STATUS", 0);
+  for (int offset = 1; offset < 4; offset++) begin
+    addr = reg_addr("FUSE_CMD") + 12'(offset);
+    apb_read(addr, value, slverr);
+    if (slverr !== 1'b1) tb_error($sformatf("read of %h: pslverr %b", addr, slverr));
+    apb_write(addr, reg_put("FUSE_CMD.key", regs_key()) | reg_put("FUSE_CMD.apply", 1), slverr);
+    if (slverr !== 1'b1) tb_error($sformatf("write of Apply to %h: pslverr %b", addr, slverr));
+    apb_write(addr, reg_put("FUSE_CMD.key", regs_key()) | reg_put("FUSE_CMD.program", 1), slverr);
+    if (slverr !== 1'b1) tb_error($sformatf("write of Program to %h: pslverr %b", addr, slverr));
+  end
+  wait_cycles(2000);
+  reg_expect("IRQ_STATUS", 0);
+  reg_expect("FUSE_STATUS", fuse_status);
+  if (o_irq !== 1'b0) tb_error("o_irq high after misaligned writes of FUSE_CMD");
+
+  // aligned accesses still work
+  reg_write("IRQ_ENABLE", 0);
+  reg_expect("IRQ_ENABLE", 0);
+  ist_finish_checks();
+endtask
+
 // IRQ_STATUS CONTENTION
 // The header's write response is held and released in a chosen cycle, and
 // the W1C of ist_done lands at offsets around it. Whatever the offset, a set
@@ -1189,6 +1395,8 @@ task automatic run_ist_test(input string name, output bit found);
     "ist_resets": test_ist_resets();
     "ist_regs_header": test_ist_regs_header();
     "ist_regs": test_ist_regs();
+    "ist_regs_misaligned": test_ist_regs_misaligned();
+    "ist_result_outstanding": test_ist_result_outstanding();
     "ist_irq_contention": test_ist_irq_contention();
     "ist_faillog_pop": test_ist_faillog_pop();
     "ist_unit_status": test_ist_unit_status();

@@ -968,6 +968,11 @@ task automatic test_net_idle_passthrough();
     seg_array_t rvalues;
     slot_flags_t new_open;
     logic [STATUS_BITS-1:0] status;
+    // The patterns below are seven or eight words apart. Keep the acknowledge
+    // and its fall short, so that it is low again before the next CAPTURE.
+    core_timing(0, $urandom_range(2, 1), $urandom_range(2, 1));
+    $display("core 0 acknowledge delay %0d, drop delay %0d", g_core[0].u_core.ack_delay,
+             g_core[0].u_core.drop_delay);
     node_cfg[0].compare = 1'b1;
     node_apply();
     stream_reset_words();

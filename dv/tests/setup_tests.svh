@@ -534,6 +534,135 @@ task automatic setup_chain_test();
   chain_check_ports(value);
 endtask
 
+// TAP PAUSE AND EMPTY SCANS
+// Pause-IR and Pause-DR in mid-scan, Exit2 back to Shift and on to Update,
+// and a SETUP scan without a shift, which updates each SIB with its own
+// captured state and each command bit with the 0 it captured.
+task automatic setup_ir_pause_check(int pause_at, logic [3:0] code);
+  logic [63:0] din;
+  logic [63:0] dout;
+  din = {$urandom(), $urandom()};
+  din[7:4] = code;
+  tap_pause_at = pause_at;
+  tap_ir_scan(8, din, dout);
+  if (dout[3:0] !== IR_CAPTURE_VALUE || dout[7:4] !== din[3:0]) begin
+    tb_error($sformatf(
+             "IR scan paused after %0d shifts: out %b, expected %b then %b",
+             pause_at,
+             dout[7:0],
+             IR_CAPTURE_VALUE,
+             din[3:0]
+             ));
+  end
+endtask
+
+// Paused and unpaused reads of the open path must agree, and both must
+// match the model.
+task automatic setup_paused_read(int pause_at, string step);
+  seg_array_t paused;
+  seg_array_t plain;
+  tap_pause_at = pause_at;
+  net_rw_all(net_shift_back_values(), paused);
+  net_rw_all(net_shift_back_values(), plain);
+  for (int s = 0; s < NUM_SLOTS; s++) begin
+    if (net_sib_open[s] && paused[s] !== plain[s]) begin
+      tb_error($sformatf(
+               "%s: %s read %h paused after %0d shifts, %h without a pause",
+               step,
+               seg_name(
+                   s
+               ),
+               paused[s],
+               pause_at,
+               plain[s]
+               ));
+    end
+  end
+endtask
+
+task automatic setup_tap_pause_test();
+  int slots[$] = '{GLOBAL_SLOT, 1, 7, 19, LOADER_STATUS_SLOT};
+  seg_array_t wvalues;
+  seg_array_t rvalues;
+  logic [4095:0] dout;
+  logic [1023:0] status_before;
+  logic [1023:0] status_after;
+  logic [31:0] word;
+  int length;
+  tck_half = 2;
+  setup_wait_load_done();
+  tap_reset();
+
+  // instruction scans
+  setup_step("Pause-IR");
+  setup_ir_pause_check(5, IR_IDCODE);
+  setup_check_idcode("IR scan paused after five shifts");
+  setup_ir_pause_check(0, IR_BYPASS);
+  setup_check_bypass("IR scan paused before the first shift");
+  setup_ir_pause_check(8, IR_IDCODE);
+  setup_check_idcode("IR scan paused after the last shift, Exit2-IR to Update-IR");
+  tap_pause_at = IR_BITS;
+  tap_ir(IR_BYPASS);
+  setup_check_bypass("four-bit IR scan through Exit2-IR to Update-IR");
+  tap_pause_at = 1;
+  tap_ir(IR_IDCODE);
+  tap_pause_at = 17;
+  setup_check_idcode("IDCODE paused after 17 shifts");
+
+  // data scans of the setup network
+  setup_step("Pause-DR under SETUP");
+  tap_ir(IR_SETUP);
+  tap_pause_at = 40;
+  net_open(slots);
+  length = net_path_length() + NET_MARKER_BITS;
+  for (int round = 0; round < 3; round++) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      wvalues[s] = seg_is_config(s) ? setup_random_value(s) : '0;
+    end
+    tap_pause_at = $urandom_range(length - 1, 1);
+    $display("write paused after %0d of %0d shifts", tap_pause_at, length);
+    net_rw_all(wvalues, rvalues);
+    setup_paused_read($urandom_range(length - 1, 1), $sformatf("round %0d", round));
+  end
+  setup_paused_read(0, "paused before the first shift");
+  setup_paused_read(length, "paused after the last shift, Exit2-DR to Update-DR");
+  setup_read_all("read-back after the paused scans");
+
+  // A refused Program leaves 1 in the command bit's shift flop. The empty
+  // scan must capture 0 over it and request nothing.
+  setup_step("SETUP scan without a shift");
+  seg_write(LOADER_STATUS_SLOT, 2);
+  wait_cycles(20);
+  seg_read(LOADER_STATUS_SLOT, status_before);
+  if (status_before[7] !== 1'b1 || status_before[10:8] !== 3'd4) begin
+    tb_error(
+        $sformatf(
+        "Program without program_enable: loader status %h, expected done, error 4", status_before));
+  end
+  reg_write("IRQ_STATUS", reg_put("IRQ_STATUS.fuse_done", 1));
+  reg_expect("IRQ_STATUS", 0, 0, reg_put("IRQ_STATUS.fuse_done", 1));
+  tap_dr(0, '0, dout);
+  wait_cycles(20);
+  reg_expect("IRQ_STATUS", 0, 0, reg_put("IRQ_STATUS.fuse_done", 1));
+  setup_read_all("after the scan without a shift");
+  seg_read(LOADER_STATUS_SLOT, status_after);
+  if (status_after !== status_before) begin
+    tb_error(
+        $sformatf(
+        "loader status %h after the scan without a shift, %h before", status_after, status_before));
+  end
+
+  // an empty scan through Pause-DR, and one with every SIB closed
+  tap_pause_at = 0;
+  tap_dr(0, '0, dout);
+  setup_read_all("after the empty scan through Pause-DR");
+  net_close();
+  tap_dr(0, '0, dout);
+  setup_expect_length(NUM_SLOTS, "all closed");
+  net_close();
+  tap_ir(IR_BYPASS);
+endtask
+
 // BUILD OPTIONS
 task automatic setup_build_test(bit ist, bit bira, bit compare);
   logic [1023:0] value;
@@ -582,6 +711,7 @@ task automatic run_setup_test(input string name, output bit found);
     "setup_trst": setup_trst_test();
     "setup_reset": setup_reset_test();
     "setup_chain": setup_chain_test();
+    "setup_tap_pause": setup_tap_pause_test();
     "setup_build_ist0": setup_build_test(1'b0, 1'b1, 1'b1);
     "setup_build_bira0": setup_build_test(1'b1, 1'b0, 1'b1);
     "setup_build_cmp0": setup_build_test(1'b1, 1'b1, 1'b0);
