@@ -25,7 +25,8 @@ Tests
    * - TAP and setup network
      - ``setup_idcode_bypass``, ``setup_readback``, ``setup_readback_loader``,
        ``setup_tdo_timing``, ``setup_sib_owner``, ``setup_trst``,
-       ``setup_reset``, ``setup_chain``, ``setup_build_*``
+       ``setup_reset``, ``setup_chain``, ``setup_tap_pause``,
+       ``setup_build_*``
    * - Packet network
      - ``net_node_fields``, ``net_one_node``, ``net_six_nodes``,
        ``net_eight_nodes``, ``net_last_word_field``, ``net_compare_masks``,
@@ -53,9 +54,11 @@ Tests
      - ``fuse_load_timing``, ``fuse_load_error``, ``fuse_skip_override``,
        ``fuse_load_resets``, ``fuse_program_reset``, ``fuse_verify_program``,
        ``fuse_two_rounds``, ``fuse_full``, ``fuse_mismatch``,
-       ``fuse_mismatch_reload``, ``fuse_refusals``, ``fuse_repair_flow``
+       ``fuse_mismatch_reload``, ``fuse_leftover_boundary``,
+       ``fuse_refusals``, ``fuse_repair_flow``
    * - Sequencer and registers
-     - ``ist_regs_header``, ``ist_regs``, ``ist_play_stream``,
+     - ``ist_regs_header``, ``ist_regs``, ``ist_regs_misaligned``,
+       ``ist_play_stream``, ``ist_result_outstanding``,
        ``ist_play_rate``, ``ist_march_wait``, ``ist_tap_preempt``,
        ``ist_pinbus_preempt``, ``ist_errors``, ``ist_resets``,
        ``ist_irq_contention``, ``ist_faillog_pop``, ``ist_unit_status``,
