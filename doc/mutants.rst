@@ -53,4 +53,4 @@ line is gone.
    "M030", "rep", "rtl/shk_rep_prog.sv:306", "if (ptr_r == FUSE_END) begin", "if (!(ptr_r == FUSE_END)) begin", "fuse_verify_program", "killed"
    "M031", "rep", "rtl/shk_rep_prog.sv:160", "assign is_start = (encode_r == ENC_HEAD) & (count_r == '0);", "assign is_start = (encode_r == ENC_HEAD) | (count_r == '0);", "fuse_verify_program", "killed"
    "M032", "rep", "rtl/shk_rep_prog.sv:163", "assign o_walk_step = go & (encode_r == ENC_BODY);", "assign o_walk_step = go | (encode_r == ENC_BODY);", "fuse_verify_program", "killed"
-   "M033", "rep", "rtl/shk_rep_parse.sv:165", "failed = 1'b1;", "failed = 1'b0;", "fuse_load_error", "killed"
+   "M033", "rep", "rtl/shk_rep_parse.sv:152", "failed = 1'b1;", "failed = 1'b0;", "fuse_load_error", "killed"

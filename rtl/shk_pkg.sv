@@ -289,6 +289,26 @@ package shk_pkg;
     return 4 + 2 * int'(cfg.row_bits) + 2 * io_bits(cfg);
   endfunction
 
+  // Fuse bits of the enabled row and I/O fields of a record for memory index
+  localparam int unsigned FIELD_BITS_W = 6;
+
+  function automatic logic [FIELD_BITS_W-1:0] field_bits(input mem_table_t table_in,
+                                                         input logic [4:0] index,
+                                                         input logic [3:0] enables);
+    logic [FIELD_BITS_W-1:0] rows;
+    logic [FIELD_BITS_W-1:0] ios;
+    rows = '0;
+    ios = '0;
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      if (index == 5'(m)) begin
+        rows = FIELD_BITS_W'(table_in[m].row_bits);
+        ios = FIELD_BITS_W'(io_bits(table_in[m]));
+      end
+    end
+    return (enables[0] ? rows : '0) + (enables[1] ? rows : '0) + (enables[2] ? ios : '0) +
+        (enables[3] ? ios : '0);
+  endfunction
+
   function automatic int unsigned chain_length(input mem_table_t table_in);
     int unsigned total = 0;
     for (int m = 0; m < NUM_MEMS; m++) total += shadow_width(table_in[m]);

@@ -347,20 +347,7 @@ module shk_rep
   assign record_enables = {fuse_bit, enables_r[2:0]};
 
   // Bits of the enabled fields, once the last enable bit is read
-  always_comb begin
-    logic [LEFT_W-1:0] rows;
-    logic [LEFT_W-1:0] ios;
-    rows = '0;
-    ios = '0;
-    for (int m = 0; m < NUM_MEMS; m++) begin
-      if (walk_mem == MEM_W'(m)) begin
-        rows = LEFT_W'(MEM_TABLE[m].row_bits);
-        ios = LEFT_W'(io_bits(MEM_TABLE[m]));
-      end
-    end
-    fields_bits = (record_enables[0] ? rows : '0) + (record_enables[1] ? rows : '0) +
-        (record_enables[2] ? ios : '0) + (record_enables[3] ? ios : '0);
-  end
+  assign fields_bits = LEFT_W'(field_bits(MEM_TABLE, 5'(walk_mem), record_enables));
 
   // The fuse bits the current memory still needs decide which words are read, so the
   // load reads no word it does not use and ends with no read outstanding.

@@ -58,20 +58,7 @@ module shk_rep_parse
 
   // Last bit of the body, from the registered index and enables. The body is at least
   // the 8 CRC bits long, so its end always falls in a later cycle than the enables.
-  always_comb begin
-    logic [LEFT_W-1:0] rows;
-    logic [LEFT_W-1:0] ios;
-    rows = '0;
-    ios = '0;
-    for (int m = 0; m < NUM_MEMS; m++) begin
-      if (index_r == MEM_W'(m)) begin
-        rows = LEFT_W'(MEM_TABLE[m].row_bits);
-        ios = LEFT_W'(io_bits(MEM_TABLE[m]));
-      end
-    end
-    body_last = LEFT_W'(7) + (enables_r[0] ? rows : '0) + (enables_r[1] ? rows : '0) +
-        (enables_r[2] ? ios : '0) + (enables_r[3] ? ios : '0);
-  end
+  assign body_last = LEFT_W'(7) + LEFT_W'(field_bits(MEM_TABLE, 5'(index_r), enables_r));
 
   // BIT STEPS
   // The record fields are walked one bit at a time, unrolled over the group. Records are at
