@@ -568,7 +568,7 @@ With every SIB closed the path is 80 bits, one per slot, in the order below.
      - 46
    * - 2 + 2n
      - node ``n`` status
-     - 36
+     - 37
    * - 17 + 20c
      - controller ``c`` configuration (c = 0 to 2)
      - 277
@@ -606,8 +606,10 @@ Locks
 ~~~~~
 
 The repair-chain SIB (slot 79) is locked closed while the loader owns the
-chain (fuse load, Apply, Program) or while any March controller is busy.
-While locked it captures 0 and ignores a 1 at Update-DR. While it is open, a
+chain (fuse load, Apply, Program), while any March controller is busy, or
+while any controller's ``analysis_busy`` is 1. The analysis engines read the
+collars' shadow registers until their results are final, and the lock keeps
+the chain from shifting under them. While locked it captures 0 and ignores a 1 at Update-DR. While it is open, a
 March start is refused, Apply and Program are refused, and every memory is
 blocked from the system (``o_mem_ready`` low).
 
@@ -724,6 +726,10 @@ Node status segment
    * - 35:20
      - ``pattern_count``
      - Control words ``CAPTURE`` and ``END`` taken, modulo 65,536
+   * - 36
+     - ``split``
+     - Sticky. A compare-off shift had its expected positions split by a gap,
+       and its responses were not returned (see Compare).
 
 All status fields clear on a write of the node's configuration and on
 ``i_rst_n``.
@@ -1149,11 +1155,19 @@ mismatch sets ``fail`` and increments ``fail_count``, which saturates at
 
 With compare off, the node writes the response bits of a shift into the
 expected positions of the same slice, channel ``i`` at bit ``O + C + i``, and
-the returned stream carries them. Masks are ignored. The words that carry a
-compare-off node's field must arrive in consecutive cycles; if a gap falls
-between them, the returned expected positions are unspecified. Expected
-positions of slices outside the shift range, and of slices not applied, pass
-unchanged.
+the returned stream carries them. Masks are ignored. Expected positions of
+slices outside the shift range, and of slices not applied, pass unchanged.
+
+The expected positions of a slice lie in one word or span two. When they span
+two and the later word arrives at the node more than one cycle after the
+earlier one (a gap on the bus between them), the node cannot return that
+shift's responses. It then writes none of them, so every expected position of
+that slice passes unchanged, and it sets the sticky ``split`` status bit. The
+shift itself takes place as usual. Gaps anywhere else in the stream, inside
+the field or not, do not affect the returned data, and ``split`` is never set
+with compare on. A tester or sequencer that reads ``split`` as 1 must treat the
+returned responses of the node's patterns since the last configuration write
+as incomplete.
 
 The expected bits of the first pattern after ``START`` are compared with the
 chains' contents before any capture, so the tester normally masks them.
@@ -1417,8 +1431,9 @@ changed flag and a solution. After each record of a test the status is 1 and
 the changed flag 1 if a candidate is alive, and the status is 2 and the changed
 flag 0 otherwise. The solution is the alive candidate with the fewest spares in
 use, the lower number winning a tie, as its repair value (replaced and new
-lines). It is the starting shadow value with status 0, and 0 with status 2 or
-3. A spare is never assigned twice, and no reported repair leaves a seen fault
+lines). It is the memory's current shadow value with status 0, and 0 with
+status 2 or 3. The chain SIB is locked while ``analysis_busy`` is 1, so the
+current value is the starting value until the results are final. A spare is never assigned twice, and no reported repair leaves a seen fault
 uncovered. Apply clears the changed flag of each slot whose solution it puts
 into the shadow register, so a second Apply never marks the repair again.
 
@@ -1546,7 +1561,8 @@ in the list. On success the ``unfused`` bits clear.
    * - 4
      - refused, ``program_enable`` is 0
    * - 5
-     - refused, a March, Apply, load or open chain SIB is in progress
+     - refused, a March, an analysis (any ``analysis_busy`` 1), Apply, load or
+       open chain SIB is in progress
 
 Program with no ``unfused`` bit set ends at once without error, once no
 refusal applies.
@@ -1780,7 +1796,7 @@ gives this map to software.
    * - ``0x040``
      - ``NODE_STATUS``
      - RO
-     - 7:0 ``fail``, 15:8 ``overrun``, 23:16 ``framing``
+     - 7:0 ``fail``, 15:8 ``overrun``, 23:16 ``framing``, 31:24 ``split``
    * - ``0x080 + 4m``
      - ``REPAIR_STATUS[m]``
      - RO
@@ -1816,7 +1832,8 @@ Contention
    * - TAP and sequencer on the setup network
      - The TAP wins. A running sequence ends with error 5 and every SIB
        closes.
-   * - TAP opens the chain SIB during a load, Apply, Program or March
+   * - TAP opens the chain SIB during a load, Apply, Program or March, or
+       while any ``analysis_busy`` is 1
      - Refused. The SIB stays closed and reads back closed.
    * - March start while the chain SIB is open or the loader owns the chain
      - Refused, ``refused`` set.
@@ -1847,6 +1864,8 @@ Contention
      - Refused, ``refused`` set.
    * - Apply while any ``analysis_busy`` is 1
      - Refused, nothing changes.
+   * - Program while any ``analysis_busy`` is 1
+     - Refused with error 5.
    * - Apply or Program requested over APB and the setup network in one cycle
      - One Apply or one Program runs.
    * - Record of a memory slot that is being written by the engine
@@ -1887,8 +1906,10 @@ eight slots of one controller and knows nothing of memory sizes.
    * - ``i_shadow``
      - in
      - 8 x 38
-     - Each slot's current shadow value in repair value format, sampled with
-       ``i_start``.
+     - Each slot's current shadow value in repair value format. It is the
+       starting value of the slot's test and the solution of a clean slot,
+       and it must hold from ``i_start`` until ``o_busy`` is 0 after the
+       slot's last record.
    * - ``i_record``
      - in
      - 27
