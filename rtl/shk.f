@@ -2,6 +2,7 @@ shk_pkg.sv
 shk_sync2.sv
 shk_latch.sv
 shk_ram_1r1w.sv
+shk_rf_1r1w.sv
 shk_cfg_sib.sv
 shk_cfg_seg.sv
 shk_cfg_status.sv
