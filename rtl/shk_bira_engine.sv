@@ -42,26 +42,21 @@ module shk_bira_engine
   // slot state
   logic [MEMS_PER_CTRL-1:0][1:0] status_r;
   logic [MEMS_PER_CTRL-1:0] changed_r;
-  repair_t [MEMS_PER_CTRL-1:0] shadow_r;  // starting value of the test
 
-  // read stage
+  // take stage
   logic take;
   logic [SLOT_W-1:0] read_slot;
-  logic [SLOT_W-1:0] ram_raddr;
-  logic [1:0] read_status;
-  repair_t read_shadow;
-  logic forward;
 
   // update stage
   logic valid_r;
-  logic update_r;  // record of a slot under test
-  logic forward_r;  // candidates come from held_r, not the RAM
-  logic fresh_r;  // candidates are the starting value
   logic [SLOT_W-1:0] slot_r;
   fault_t fault_r;
-  repair_t start_r;
-  word_t held_r;
-  word_t ram_rdata;
+  logic [1:0] slot_status;
+  logic update;  // record of a slot under test
+  logic fresh;  // candidates are the starting value
+  repair_t start_value;
+  logic [SLOT_W-1:0] store_raddr;
+  word_t stored;
   word_t current;
   word_t next;
   logic any_alive;
@@ -74,61 +69,55 @@ module shk_bira_engine
   logic solution_shown;
   repair_t solution_r;
 
-  // READ STAGE
-  // The read port serves the record offered, or else the solution slot. A read of the slot
-  // being written takes the new candidates from held_r, because the RAM still returns the old
-  // word. A slot without records since its start has no word in the RAM yet.
+  // TAKE STAGE
+  // The record offered is taken, or else the solution slot is looked up.
   assign o_record_ready = i_rst_n;
   assign take = i_record_valid & o_record_ready;
   assign read_slot = i_record_valid ? i_record.slot : i_solution_slot;
-  assign read_status = status_r[read_slot];
-  assign read_shadow = shadow_r[read_slot];
-  assign forward = update_r & (slot_r == read_slot);
 
   always_ff @(posedge clk) begin
     if (!i_rst_n) begin
       valid_r <= 1'b0;
-      update_r <= 1'b0;
-      forward_r <= 1'b0;
-      fresh_r <= 1'b0;
     end else begin
       valid_r <= take;
-      update_r <= take & (read_status != REPAIR_UNTESTED);
-      forward_r <= forward;
-      fresh_r <= !forward && read_status == REPAIR_CLEAN;
     end
   end
 
   always_ff @(posedge clk) begin
     slot_r <= read_slot;
     fault_r <= i_record.fault;
-    start_r <= read_shadow;
-    held_r <= next;
   end
 
   // CANDIDATE STORE
-  // The address is forced to 0 in reset to keep an unknown slot off the RAM's range check.
-  assign ram_raddr = i_rst_n ? read_slot : '0;
+  // The update stage reads its slot's word and writes it back at the end of the cycle, so a
+  // record of the same slot in the next cycle reads the new word. The read address is forced
+  // to 0 in reset to keep an unknown slot off the range check.
+  assign store_raddr = i_rst_n ? slot_r : '0;
 
-  shk_ram_1r1w #(
+  shk_rf_1r1w #(
     .WIDTH(WORD_W),
     .DEPTH(MEMS_PER_CTRL)
-  ) u_ram (
+  ) u_store (
     .clk(clk),
-    .i_we(update_r),
+    .i_we(update),
     .i_waddr(slot_r),
     .i_wdata(next),
-    .i_re(1'b1),
-    .i_raddr(ram_raddr),
-    .o_rdata(ram_rdata)
+    .i_raddr(store_raddr),
+    .o_rdata(stored)
   );
 
   // UPDATE STAGE
+  // A slot has no word in the store until its first record. The starting value comes from the
+  // live shadow register, which the chain lock keeps steady while analysis runs.
+  assign slot_status = status_r[slot_r];
+  assign update = valid_r & (slot_status != REPAIR_UNTESTED);
+  assign fresh = slot_status == REPAIR_CLEAN;
+  assign start_value = i_shadow[slot_r];
+
   always_comb begin
     for (int c = 0; c < NUM_CANDIDATES; c++) begin
-      if (forward_r) current[c] = held_r[c];
-      else if (fresh_r) current[c] = '{alive: 1'b1, value: start_r};
-      else current[c] = ram_rdata[c];
+      if (fresh) current[c] = '{alive: 1'b1, value: start_value};
+      else current[c] = stored[c];
     end
   end
 
@@ -138,8 +127,8 @@ module shk_bira_engine
     ) u_candidate (
       .i_alive(current[c].alive),
       .i_value(current[c].value),
-      .i_replaced_rows(start_r.row_en),
-      .i_replaced_ios(start_r.io_en),
+      .i_replaced_rows(start_value.row_en),
+      .i_replaced_ios(start_value.io_en),
       .i_fault(fault_r),
       .o_alive(next[c].alive),
       .o_value(next[c].value)
@@ -161,20 +150,12 @@ module shk_bira_engine
         if (i_start && i_start_slots[s]) begin
           status_r[s] <= REPAIR_CLEAN;
           changed_r[s] <= 1'b0;
-        end else if (update_r && 32'(slot_r) == s) begin
+        end else if (update && 32'(slot_r) == s) begin
           status_r[s] <= any_alive ? REPAIR_REPAIRED : REPAIR_UNREPAIRABLE;
           changed_r[s] <= any_alive;
         end else if (i_clear_changed[s]) begin
           changed_r[s] <= 1'b0;
         end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < MEMS_PER_CTRL; s++) begin
-      if (i_start && i_start_slots[s]) begin
-        shadow_r[s] <= i_shadow[s];
       end
     end
   end
@@ -211,8 +192,7 @@ module shk_bira_engine
     end
   end
 
-  assign solution_shown = (status_r[slot_r] == REPAIR_CLEAN)
-                        | (status_r[slot_r] == REPAIR_REPAIRED);
+  assign solution_shown = (slot_status == REPAIR_CLEAN) | (slot_status == REPAIR_REPAIRED);
 
   always_ff @(posedge clk) begin
     if (!i_rst_n) begin
@@ -230,7 +210,7 @@ module shk_bira_engine
   a_take_busy : assert property (@(posedge clk) disable iff (!i_rst_n)
     take |=> o_busy);
   a_update_taken : assert property (@(posedge clk) disable iff (!i_rst_n)
-    update_r |-> valid_r);
+    update |-> valid_r);
   a_best_alive : assert property (@(posedge clk) disable iff (!i_rst_n)
     solution_shown && |current_alive |-> $onehot(best));
 
@@ -245,8 +225,8 @@ module shk_bira_engine
 
     assign previous = current[c].value;
     assign updated = next[c];
-    assign new_rows = updated.value.row_en & ~start_r.row_en;
-    assign new_ios = updated.value.io_en & ~start_r.io_en;
+    assign new_rows = updated.value.row_en & ~start_value.row_en;
+    assign new_ios = updated.value.io_en & ~start_value.io_en;
     assign row_covered = (new_rows[0] & (updated.value.row[0] == fault_r.row))
                        | (new_rows[1] & (updated.value.row[1] == fault_r.row));
     assign first_covered = (new_ios[0] & (updated.value.io[0] == fault_r.first_io))
@@ -256,27 +236,27 @@ module shk_bira_engine
 
     // A spare in use keeps its line.
     a_row_spare_kept : assert property (@(posedge clk) disable iff (!i_rst_n)
-      update_r && updated.alive |->
+      update && updated.alive |->
         ((previous.row_en & ~updated.value.row_en) == '0) &&
         (!previous.row_en[0] || updated.value.row[0] == previous.row[0]) &&
         (!previous.row_en[1] || updated.value.row[1] == previous.row[1]));
     a_io_spare_kept : assert property (@(posedge clk) disable iff (!i_rst_n)
-      update_r && updated.alive |->
+      update && updated.alive |->
         ((previous.io_en & ~updated.value.io_en) == '0) &&
         (!previous.io_en[0] || updated.value.io[0] == previous.io[0]) &&
         (!previous.io_en[1] || updated.value.io[1] == previous.io[1]));
 
     // A new line names no line that another spare already replaces.
     a_rows_distinct : assert property (@(posedge clk) disable iff (!i_rst_n)
-      update_r && updated.alive && (&updated.value.row_en) && (|new_rows) |->
+      update && updated.alive && (&updated.value.row_en) && (|new_rows) |->
         updated.value.row[0] != updated.value.row[1]);
     a_ios_distinct : assert property (@(posedge clk) disable iff (!i_rst_n)
-      update_r && updated.alive && (&updated.value.io_en) && (|new_ios) |->
+      update && updated.alive && (&updated.value.io_en) && (|new_ios) |->
         updated.value.io[0] != updated.value.io[1]);
 
     // The record just processed is covered by a new row or by new I/Os.
     a_record_covered : assert property (@(posedge clk) disable iff (!i_rst_n)
-      update_r && updated.alive |->
+      update && updated.alive |->
         row_covered ||
         (!fault_r.more && first_covered && (last_covered || fault_r.first_io == fault_r.last_io)));
   end
