@@ -459,8 +459,9 @@ module shk_top
     .o_fuse_done(fuse_done_set)
   );
 
-  // The chain SIB cannot open while the loader owns the chain or any March runs.
-  assign chain_lock = loader_owns_chain | (|ctrl_busy);
+  // The chain SIB cannot open while the loader owns the chain, any March runs or any analysis
+  // reads the shadow registers.
+  assign chain_lock = loader_owns_chain | (|ctrl_busy) | (|analysis_busy);
 
   // IN-SYSTEM SEQUENCER
   if (IST_EN) begin : g_ist
