@@ -193,7 +193,8 @@ module shk_rep
       program_refusal = PROG_LOAD_ERROR;
     end else if (!program_key) begin
       program_refusal = PROG_DISABLED;
-    end else if (mode_r != M_IDLE || |i_ctrl_busy || i_chain_sel || apply_start) begin
+    end else if (mode_r != M_IDLE || |i_ctrl_busy || |i_analysis_busy || i_chain_sel ||
+                 apply_start) begin
       program_refusal = PROG_BUSY;
     end else begin
       program_refusal = PROG_OK;
