@@ -60,7 +60,7 @@ module bira_engine_harness
   // REFERENCE SLOT
   // The candidate update itself is proved against the rules on its own, so the reference
   // takes the engine's update of the watched slot and checks that it always starts from the
-  // slot's own candidates, whatever the forwarding and the RAM do.
+  // slot's own candidates, whatever the store does.
   logic taken_r;
   record_t taken_record_r;
   logic [1:0] ref_status_r;
@@ -101,8 +101,17 @@ module bira_engine_harness
     end
   end
 
+  // The watched slot's shadow value may change at any time, except while a record of the
+  // slot is in the update stage. The chain lock keeps it at its starting value until then.
+  always_comb begin
+    if (taken_r && taken_record_r.slot == watch && ref_status_r != REPAIR_UNTESTED) begin
+      assume (i_shadow[watch] == ref_start_r);
+    end
+  end
+
   // EXPECTED SOLUTION
-  // Fewest spares in use, the lower candidate number on a tie.
+  // Fewest spares in use, the lower candidate number on a tie. A clean slot shows its shadow
+  // value as it is now.
   repair_t ref_solution;
   logic [2:0] fewest;
   logic [2:0] spares;
@@ -111,7 +120,7 @@ module bira_engine_harness
     ref_solution = '0;
     fewest = 3'd7;
     if (ref_status_r == REPAIR_CLEAN) begin
-      ref_solution = ref_start_r;
+      ref_solution = i_shadow[watch];
     end else if (ref_status_r == REPAIR_REPAIRED) begin
       for (int c = 0; c < 6; c++) begin
         spares = {1'b0, ones(ref_r[c].value.row_en)} + {1'b0, ones(ref_r[c].value.io_en)};
@@ -144,9 +153,9 @@ module bira_engine_harness
   // RESULTS
   always_ff @(posedge clk) begin
     if (started_r && i_rst_n) begin
-      if (u_engine.update_r && u_engine.slot_r == watch) begin
+      if (u_engine.update && u_engine.slot_r == watch) begin
         a_current : assert (u_engine.current == ref_r);
-        a_replaced : assert (u_engine.start_r == ref_start_r);
+        a_replaced : assert (u_engine.start_value == ref_start_r);
         a_fault : assert (u_engine.fault_r == taken_record_r.fault);
       end
       a_ready : assert (record_ready);
@@ -157,7 +166,7 @@ module bira_engine_harness
   end
 
   // INDUCTION
-  // Invariants of the pipeline and the store that make the proof unbounded. The RAM word of
+  // Invariants of the pipeline and the store that make the proof unbounded. The store word of
   // a slot is written at its first record, so it holds the candidates once the slot has one.
   logic running_r;  // out of reset since the last cycle
 
@@ -170,29 +179,24 @@ module bira_engine_harness
       inv_taken : assert (u_engine.valid_r == (running_r && taken_r));
       if (u_engine.valid_r) begin
         inv_slot : assert (u_engine.slot_r == taken_record_r.slot);
-        inv_start_value : assert (u_engine.start_r == u_engine.shadow_r[u_engine.slot_r]);
       end
-      inv_update : assert ((u_engine.update_r && u_engine.slot_r == watch) ==
+      inv_update : assert ((u_engine.update && u_engine.slot_r == watch) ==
                          (u_engine.valid_r && taken_record_r.slot == watch &&
                           ref_status_r != REPAIR_UNTESTED));
-      if (ref_status_r != REPAIR_UNTESTED) inv_shadow : assert (u_engine.shadow_r[watch] == ref_start_r);
       if (ref_status_r == REPAIR_REPAIRED || ref_status_r == REPAIR_UNREPAIRABLE) begin
-        inv_stored : assert (u_engine.u_ram.mem_r[watch] == ref_r);
+        inv_stored : assert (u_engine.u_store.mem_r[watch] == ref_r);
       end
       if (ref_status_r == REPAIR_CLEAN) begin
         inv_fresh : assert (ref_r == {6{candidate_t'{alive: 1'b1, value: ref_start_r}}});
       end
-      if (running_r && u_engine.forward_r) begin
-        inv_held : assert (u_engine.held_r == u_engine.u_ram.mem_r[u_engine.slot_r]);
-      end
-      if (running_r && !u_engine.forward_r && (u_engine.valid_r || asked_r)) begin
-        inv_read : assert (u_engine.ram_rdata == u_engine.u_ram.mem_r[u_engine.slot_r]);
-        inv_fresh_flag : assert (u_engine.fresh_r == (status[u_engine.slot_r] == REPAIR_CLEAN));
+      if (running_r && u_engine.slot_r == watch) begin
+        inv_fresh_flag : assert (u_engine.fresh == (ref_status_r == REPAIR_CLEAN));
       end
       if (asked_r) begin
         inv_asked : assert (u_engine.slot_r == watch && !u_engine.valid_r);
-        inv_asked_start : assert (u_engine.start_r == u_engine.shadow_r[watch]);
-        if (ref_status_r != REPAIR_UNTESTED) inv_asked_current : assert (u_engine.current == ref_r);
+        if (ref_status_r == REPAIR_REPAIRED || ref_status_r == REPAIR_UNREPAIRABLE) begin
+          inv_asked_current : assert (u_engine.current == ref_r);
+        end
       end
     end
   end
