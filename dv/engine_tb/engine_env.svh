@@ -210,13 +210,17 @@ task automatic start_test(input logic [MEMS_PER_CTRL-1:0] slots,
   wait_idle("before a start");
   i_start = 1'b1;
   i_start_slots = slots;
-  i_shadow = shadows;
-  for (int s = 0; s < MEMS_PER_CTRL; s++) if (slots[s]) bira_model_start(MODEL, s, shadows[s]);
+  // The engine reads the shadow until its results are final, so a slot's value changes only
+  // at its own start, as the chain lock ensures in the block.
+  for (int s = 0; s < MEMS_PER_CTRL; s++) begin
+    if (slots[s]) begin
+      i_shadow[s] = shadows[s];
+      bira_model_start(MODEL, s, shadows[s]);
+    end
+  end
   @(negedge clk);
   i_start = 1'b0;
   i_start_slots = '0;
-  // The shadow is sampled with the start only, so scramble it afterwards
-  for (int s = 0; s < MEMS_PER_CTRL; s++) i_shadow[s] = {$urandom, $urandom};
 endtask
 
 task automatic clear_changed(input logic [MEMS_PER_CTRL-1:0] slots);
