@@ -214,6 +214,13 @@ module shk_bira_engine
   a_best_alive : assert property (@(posedge clk) disable iff (!i_rst_n)
     solution_shown && |current_alive |-> $onehot(best));
 
+  // The shadow value of a record's slot does not change between its take and its update.
+  repair_t offered_shadow;
+  assign offered_shadow = i_shadow[read_slot];
+
+  a_shadow_held : assert property (@(posedge clk) disable iff (!i_rst_n)
+    update |-> start_value == $past(offered_shadow));
+
   for (genvar c = 0; c < NUM_CANDIDATES; c++) begin : g_check
     repair_t previous;
     candidate_t updated;
