@@ -25,7 +25,8 @@ module shk_node
   input  logic                i_capture_ack,
   output logic                o_fail,
   output logic                o_overrun,
-  output logic                o_framing_error
+  output logic                o_framing_error,
+  output logic                o_split
 );
 
   localparam int unsigned CHANNEL_W = $clog2(CHANNELS);
@@ -46,6 +47,7 @@ module shk_node
   } node_cfg_t;
 
   typedef struct packed {
+    logic               split;
     logic [COUNT_W-1:0] pattern_count;
     logic [COUNT_W-1:0] fail_count;
     logic               busy;
@@ -62,7 +64,8 @@ module shk_node
   } phase_e;
 
   // The response of a shift is inserted into the returned stream two cycles after
-  // it is sampled, while the last two field words sit in the last two stages.
+  // it is sampled, while the last field word and the word that arrived one cycle
+  // earlier sit in the last two stages.
   if (NODE_LATENCY != 5) begin : g_latency_check
     $error("shk_node: the compare-off insertion is placed for NODE_LATENCY = 5");
   end
@@ -100,6 +103,7 @@ module shk_node
   logic [BIT_W-1:0]        expected_low;  // expected bit 0 within its word
   logic [BIT_W:0]          expected_span;
   logic [BIT_W:0]          insert_shift;  // expected bit 0 in the last two field words
+  logic                    expected_two_words;
 
   assign compare_on = COMPARE_EN && cfg.compare;
 
@@ -114,6 +118,7 @@ module shk_node
   assign expected_low = cfg.offset[BIT_W-1:0] + cfg.channels + 1'b1;
   assign expected_span = {1'b0, expected_low} + {1'b0, cfg.channels};
   assign insert_shift = {~expected_span[BIT_W], expected_low};
+  assign expected_two_words = expected_span[BIT_W];
 
   // CONTROL WORD DECODE
   logic [11:0] word_sync;
@@ -312,18 +317,31 @@ module shk_node
   logic [CHANNELS-1:0] scan_in_r;
   logic [CHANNELS-1:0] response_r;
   logic                insert_r;
+  logic                split_shift;
+  logic                split_r;
+  bus_word_t [STAGES-1:0] stage_r;
 
   assign shift_next = data_ready_r && !handshake_open && !framing_r;
+
+  // The word before the last field word is two stages on in the shift cycle. When it
+  // is a gap, the earlier expected word has already passed the insertion point, so
+  // the slice is returned unchanged and marked split.
+  assign split_shift = shift_r && !compare_on && expected_two_words
+      && !stage_r[STAGES-2].valid;
 
   always_ff @(posedge clk) begin
     if (!i_rst_n || cfg_written) begin
       shift_r <= 1'b0;
       scan_in_r <= '0;
       insert_r <= 1'b0;
+      split_r <= 1'b0;
     end else begin
       shift_r <= shift_next;
       scan_in_r <= shift_next ? low_bits : '0;
-      insert_r <= shift_r && !compare_on;
+      insert_r <= shift_r && !compare_on && !split_shift;
+      if (split_shift) begin
+        split_r <= 1'b1;
+      end
     end
   end
 
@@ -405,7 +423,6 @@ module shk_node
   end
 
   // BUS PIPELINE
-  bus_word_t [STAGES-1:0]  stage_r;
   bus_word_t               out_r;
   logic [INSERT_W-1:0]     insert_bits;
   logic [INSERT_W-1:0]     insert_mask;
@@ -452,6 +469,7 @@ module shk_node
   node_status_t status;
 
   assign status = '{
+      split: split_r,
       pattern_count: pattern_count_r,
       fail_count: fail_count_r,
       busy: phase_r != PH_IDLE,
@@ -487,6 +505,7 @@ module shk_node
   assign o_fail = fail_r;
   assign o_overrun = overrun_r;
   assign o_framing_error = framing_r;
+  assign o_split = split_r;
 
   // ASSERTIONS
   logic assert_off;

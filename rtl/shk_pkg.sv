@@ -133,7 +133,7 @@ package shk_pkg;
   // segment lengths
   localparam int unsigned GLOBAL_SEG_W = 4 + 4 + 16 + LATENCY_W + 3;
   localparam int unsigned NODE_CFG_W = 1 + 1 + 4 + OFFSET_W + OFFSET_W + 16 + WINDOW_W;
-  localparam int unsigned NODE_STATUS_W = 1 + 1 + 1 + 1 + COUNT_W + COUNT_W;
+  localparam int unsigned NODE_STATUS_W = 1 + 1 + 1 + 1 + COUNT_W + COUNT_W + 1;
   localparam int unsigned CTRL_CFG_W = NUM_ELEMENTS * ELEMENT_W + 4 + 2 + 1 + MEM_ADDR_W;
   localparam int unsigned CTRL_STATUS_W = 1 + 1 + 1 + MEMS_PER_CTRL + GROUP_W + 1;
   localparam int unsigned BIRA_CFG_W = 1 + SLOT_W;
