@@ -53,6 +53,7 @@ module shk_regs
   input  logic [NUM_NODES-1:0] i_node_fail,
   input  logic [NUM_NODES-1:0] i_node_overrun,
   input  logic [NUM_NODES-1:0] i_node_framing,
+  input  logic [NUM_NODES-1:0] i_node_split,
 
   // analysis results
   input  logic [NUM_MEMS-1:0][1:0] i_repair_status,
@@ -152,7 +153,7 @@ module shk_regs
   } bist_status_reg_t;
 
   typedef struct packed {
-    logic [7:0] reserved_24;
+    logic [NUM_NODES-1:0] split;
     logic [NUM_NODES-1:0] framing;
     logic [NUM_NODES-1:0] overrun;
     logic [NUM_NODES-1:0] fail;
@@ -364,7 +365,7 @@ module shk_regs
       fail: i_node_fail,
       overrun: i_node_overrun,
       framing: i_node_framing,
-      default: '0
+      split: i_node_split
   };
 
   for (genvar c = 0; c < NUM_CTRLS; c++) begin : g_ctrl_words

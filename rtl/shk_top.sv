@@ -141,6 +141,7 @@ module shk_top
   logic [NUM_NODES-1:0] node_fail;
   logic [NUM_NODES-1:0] node_overrun;
   logic [NUM_NODES-1:0] node_framing_error;
+  logic [NUM_NODES-1:0] node_split;
 
   // MEMORY TEST WIRING
   mem_op_t [NUM_CTRLS-1:0] mem_op;
@@ -284,7 +285,8 @@ module shk_top
       .i_capture_ack(i_core_capture_ack[n]),
       .o_fail(node_fail[n]),
       .o_overrun(node_overrun[n]),
-      .o_framing_error(node_framing_error[n])
+      .o_framing_error(node_framing_error[n]),
+      .o_split(node_split[n])
     );
   end
 
@@ -599,6 +601,7 @@ module shk_top
     .i_node_fail(node_fail),
     .i_node_overrun(node_overrun),
     .i_node_framing(node_framing_error),
+    .i_node_split(node_split),
     .i_repair_status(repair_status),
     .i_repair_changed(repair_changed),
     .i_log_head(log_head),
