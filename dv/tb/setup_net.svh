@@ -121,7 +121,7 @@ function automatic int seg_width(input int slot);
   case (kind)
     SEG_GLOBAL: return 35;
     SEG_NODE_CONFIG: return 46;
-    SEG_NODE_STATUS: return 36;
+    SEG_NODE_STATUS: return 37;
     SEG_CTRL_CONFIG: return 277;
     SEG_CTRL_STATUS: return 15;
     SEG_FIFO_CONFIG: return 4;
