@@ -1,9 +1,9 @@
 [options]
 mode bmc
-depth 20
+depth 24
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 # The proof takes no implications, so the concurrent assertions are cut from the copies.

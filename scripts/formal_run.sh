@@ -12,7 +12,8 @@ limit_s=${PROOF_TIMEOUT_S:-300}
 proofs=(
   "bira_candidate unbounded"
   "bira_engine unbounded"
-  "node depth 20"
+  "node depth 24"
+  "node_cover depth 24"
   "rep_parse depth 15"
   "hold unbounded"
   "hold_cover depth 26"
