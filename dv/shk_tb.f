@@ -5,3 +5,4 @@ tb/mem_model.sv
 tb/otp_model.sv
 tb/axi_mem_model.sv
 tb/shk_tb.sv
+checkers/node_order_check.sv
