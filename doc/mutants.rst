@@ -31,11 +31,11 @@ line is gone.
    "M005", "cfg", "rtl/shk_cfg_sib.sv:31", "open_r <= 1'b0;", "open_r <= 1'b1;", "setup_readback", "killed"
    "M006", "pipe", "rtl/shk_pipe.sv:96", "if (i_node_enable[n]) latency = latency + LATENCY_W'(SELECT_EXTRA);", "if (!(i_node_enable[n])) latency = latency + LATENCY_W'(SELECT_EXTRA);", "net_bypass_latency", "killed"
    "M007", "pipe", "rtl/shk_pipe.sv:34", "in_r.valid <= 1'b0;", "in_r.valid <= 1'b1;", "net_bypass_latency", "killed"
-   "M008", "node", "rtl/shk_node.sv:276", "end else if (request_r && (wait_r != cfg.window)) begin", "end else if (request_r || (wait_r != cfg.window)) begin", "net_capture_late", "killed"
-   "M009", "node", "rtl/shk_node.sv:320", "shift_r <= 1'b0;", "shift_r <= 1'b1;", "net_six_nodes", "killed"
-   "M010", "node", "rtl/shk_node.sv:145", "assign take = i_bus.valid && cfg.enable && !framing_r;", "assign take = i_bus.valid && cfg.enable || !framing_r;", "net_six_nodes", "killed"
-   "M011", "node", "rtl/shk_node.sv:216", "assign field_base = (phase_r == PH_MASK) ? cfg.mask_offset[OFFSET_W-1:BIT_W]", "assign field_base = (phase_r != PH_MASK) ? cfg.mask_offset[OFFSET_W-1:BIT_W]", "net_six_nodes", "killed"
-   "M012", "node", "rtl/shk_node.sv:322", "insert_r <= 1'b0;", "insert_r <= 1'b1;", "net_idle_passthrough", "killed"
+   "M008", "node", "rtl/shk_node.sv:281", "end else if (request_r && (wait_r != cfg.window)) begin", "end else if (request_r || (wait_r != cfg.window)) begin", "net_capture_late", "killed"
+   "M009", "node", "rtl/shk_node.sv:334", "shift_r <= 1'b0;", "shift_r <= 1'b1;", "net_six_nodes", "killed"
+   "M010", "node", "rtl/shk_node.sv:150", "assign take = i_bus.valid && cfg.enable && !framing_r;", "assign take = i_bus.valid && cfg.enable || !framing_r;", "net_six_nodes", "killed"
+   "M011", "node", "rtl/shk_node.sv:221", "assign field_base = (phase_r == PH_MASK) ? cfg.mask_offset[OFFSET_W-1:BIT_W]", "assign field_base = (phase_r != PH_MASK) ? cfg.mask_offset[OFFSET_W-1:BIT_W]", "net_six_nodes", "killed"
+   "M012", "node", "rtl/shk_node.sv:336", "insert_r <= 1'b0;", "insert_r <= 1'b1;", "net_idle_passthrough", "killed"
    "M014", "mbc", "rtl/shk_mbc.sv:423", "if (!quiet) begin", "if (!(!quiet)) begin", "mem_programmed", "killed"
    "M015", "mbc", "rtl/shk_mbc.sv:289", "assign row_mask = ~(ALL_ONES << row_bits_r);", "assign row_mask = (ALL_ONES << row_bits_r);", "mem_programmed", "killed"
    "M016", "mbc", "rtl/shk_mbc.sv:283", "(MEM_TABLE[FIRST+j].row_bits > next_row_bits)) begin", "(MEM_TABLE[FIRST+j].row_bits >= next_row_bits)) begin", "proof", "equivalent"
