@@ -1165,9 +1165,13 @@ shift's responses. It then writes none of them, so every expected position of
 that slice passes unchanged, and it sets the sticky ``split`` status bit. The
 shift itself takes place as usual. Gaps anywhere else in the stream, inside
 the field or not, do not affect the returned data, and ``split`` is never set
-with compare on. A tester or sequencer that reads ``split`` as 1 must treat the
-returned responses of the node's patterns since the last configuration write
-as incomplete.
+with compare on. A tester or sequencer that reads ``split`` as 1 must treat
+the returned responses of the node's patterns since the last configuration
+write as incomplete.
+
+A gap does move the shifts after it relative to the capture handshake. In a
+stream that meets the response limit only without gaps, a gap can therefore
+decide whether a slice is dropped for overrun, and with it the returned data.
 
 The expected bits of the first pattern after ``START`` are compared with the
 chains' contents before any capture, so the tester normally masks them.
@@ -1238,7 +1242,9 @@ Draining
 
 A node has applied the last slices of a stream once the ``END`` word has left
 the return register, ``latency`` cycles after it entered the input register.
-The tester and the sequencer read node status only after that.
+The tester and the sequencer read node status, and write node configuration,
+only after that. ``busy`` falls earlier, while the last shift and its
+returned responses may still be in the node.
 
 Bus efficiency
 ~~~~~~~~~~~~~~
