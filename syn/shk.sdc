@@ -11,14 +11,31 @@ set_load 0.01 [all_outputs]
 
 # SYSTEM PORTS
 # Cores, clock controllers, the OTP, AXI and APB are synchronous logic on clk
-# with a quarter of the period on each side of the boundary. The reset gets no
-# delay here, because its buffer tree is only built in placement, and it is
-# timed from then on.
+# with a quarter of the period on each side of the boundary.
 set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports i_rst_n]]
 set_input_delay -clock clk -max 3.9 $data_inputs
 set_input_delay -clock clk -min 0.2 $data_inputs
 set_output_delay -clock clk -max 3.9 [all_outputs]
 set_output_delay -clock clk -min -0.2 [all_outputs]
+
+# RESET
+# The synchronous reset reaches every register, and its buffer tree is only
+# built in placement, so it gets its delays once the design has rows. Synthesis
+# has no OpenROAD database and the layout's first step has no rows, so both
+# time data pins only. The layout reads this file again at the end of the
+# floorplan, after the floorplan's own repair, and the constraints written
+# there carry the reset delays into placement and every later step.
+set reset_timed 0
+if {[llength [info commands ord::get_db_block]] > 0} {
+  set block [ord::get_db_block]
+  if {$block ne "NULL" && [llength [$block getRows]] > 0} {
+    set reset_timed 1
+  }
+}
+if {$reset_timed} {
+  set_input_delay -clock clk -max 3.9 [get_ports i_rst_n]
+  set_input_delay -clock clk -min 0.2 [get_ports i_rst_n]
+}
 
 # MEMORY MACROS
 # Read data arrives after the access time of the PDK's SRAM macros (7.3 ns at
