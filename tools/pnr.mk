@@ -1,0 +1,34 @@
+# PLACE AND ROUTE
+# OpenROAD-flow-scripts runs with laypnr as its OpenROAD. Its synthesis step
+# only copies the netlist of synthesis, but it still starts Yosys to do so.
+# Every run starts from an empty work folder, so that no report of an earlier
+# run can stand in for one of this run.
+FLOW_HOME ?= /opt/orfs/flow
+PNR_WORK := build/pnr
+PNR_CORES ?= 4
+LAYPNR := $(shell command -v laypnr)
+YOSYS := $(shell command -v yosys)
+PNR_FLOW := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  FLOW_HOME=$(FLOW_HOME) \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(CURDIR)/$(PNR_WORK) \
+  OPENROAD_EXE=$(LAYPNR) \
+  YOSYS_EXE=$(YOSYS) \
+  NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-report
+
+pnr: build/synth/report.txt
+	@test -n "$(LAYPNR)" || { echo "pnr: laypnr is not on the path"; exit 1; }
+	@test -n "$(YOSYS)" || { echo "pnr: yosys is not on the path"; exit 1; }
+	@rm -rf $(addprefix $(PNR_WORK)/,logs objects reports results)
+	@mkdir -p $(PNR_WORK)
+	@echo "pnr: running the layout, log in $(PNR_WORK)/flow.log"
+	@start=$$(date +%s); \
+	  $(PNR_FLOW) finish > $(PNR_WORK)/flow.log 2>&1; status=$$?; \
+	  echo "pnr: flow ended with status $$status after $$(( $$(date +%s) - start )) s"; \
+	  tail -n 25 $(PNR_WORK)/flow.log | grep -iE "error|elapsed" || true; \
+	  python3 scripts/pnr_report.py $(PNR_WORK) || status=1; exit $$status
+
+pnr-report:
+	@python3 scripts/pnr_report.py $(PNR_WORK)
