@@ -11,6 +11,7 @@ PARAMS_bira_off := BIRA_EN=0
 PARAMS_compare_off := COMPARE_EN=0
 
 include tools/flow.mk
+include tools/pnr.mk
 
 .PHONY: lint test test-default-table repair-rate coverage formal elab synth mutants mutants-draw clean FORCE
 
