@@ -42,11 +42,13 @@ if {$reset_timed} {
 # the slow corner and 2.7 ns at the fast one for 1024 x 64). The macro pins
 # have a negative setup time and a hold time of up to 0.85 ns. The hold path
 # runs combinationally from i_mem_rdata to the memory enables, so these
-# numbers set its budget.
+# numbers set its budget. o_mem_ready goes to the system and keeps the system
+# timing above.
+set macro_outputs [get_ports {o_mem_ce* o_mem_we* o_mem_addr* o_mem_wdata* o_mem_row* o_mem_io*}]
 set_input_delay -clock clk -max 7.3 [get_ports {i_mem_rdata*}]
 set_input_delay -clock clk -min 2.7 [get_ports {i_mem_rdata*}]
-set_output_delay -clock clk -max 0.0 [get_ports {o_mem_*}]
-set_output_delay -clock clk -min -0.85 [get_ports {o_mem_*}]
+set_output_delay -clock clk -max 0.0 $macro_outputs
+set_output_delay -clock clk -min -0.85 $macro_outputs
 
 # TAP PINS
 # TCK, TMS, TDI and TRST are asynchronous to clk and enter through two-flop
