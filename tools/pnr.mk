@@ -27,7 +27,7 @@ pnr: build/synth/report.txt
 	@start=$$(date +%s); \
 	  $(PNR_FLOW) finish > $(PNR_WORK)/flow.log 2>&1; status=$$?; \
 	  echo "pnr: flow ended with status $$status after $$(( $$(date +%s) - start )) s"; \
-	  tail -n 25 $(PNR_WORK)/flow.log | grep -iE "error|elapsed" || true; \
+	  if [ $$status -ne 0 ]; then tail -n 20 $(PNR_WORK)/flow.log; fi; \
 	  python3 scripts/pnr_report.py $(PNR_WORK) || status=1; exit $$status
 
 pnr-report:
