@@ -58,15 +58,20 @@ puts $report [format "erc %d %d %d" [sta::max_slew_violation_count] \
 # and the cells on the path.
 proc path_cells {path} {
   set cells {}
+  set last_instance ""
   foreach point [get_property $path points] {
     set pin [get_property $point pin]
     if {[get_property $pin is_port]} {
       continue
     }
-    set cell [get_property [get_cells -of_objects $pin] ref_name]
-    if {[lindex $cells end] ne $cell} {
-      lappend cells $cell
+    set instance [get_cells -of_objects $pin]
+    if {[get_full_name $instance] ne $last_instance} {
+      lappend cells [get_property $instance ref_name]
+      set last_instance [get_full_name $instance]
     }
+  }
+  if {[llength $cells] == 0} {
+    return -
   }
   return [join $cells ,]
 }
