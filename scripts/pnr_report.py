@@ -52,7 +52,7 @@ def parse_figures(text, path):
                     "slack": float(words[3]),
                     "start": words[4],
                     "end": words[5],
-                    "cells": words[6].split(","),
+                    "cells": [] if words[6] == "-" else words[6].split(","),
                 }
             else:
                 raise ValueError
@@ -160,8 +160,9 @@ def main():
 
     failures = []
     if routed_nets != signal_nets or signal_nets == 0:
+        names = ", ".join(figures["open_net"])
         failures.append(f"{signal_nets - routed_nets} nets are not routed"
-                        f" ({', '.join(figures['open_net'])})")
+                        + (f", among them {names}" if names else ""))
     if violations:
         failures.append(f"the router leaves {violations} DRC violations")
     for corner in CORNERS:
