@@ -15,6 +15,9 @@ export CORNERS = slow fast
 # FLOORPLAN
 # The memories, OTP, cores and clock controllers lie outside the block, so
 # there are no macros. The power ring sits in the 20 um between core and die.
+# Hold repair adds about a fifth to the cell count, so the core leaves room for
+# it. At 60 % the repair stopped at its buffer limit and hold failed at the
+# fast corner.
 export CORE_UTILIZATION = 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 20
