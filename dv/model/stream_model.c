@@ -64,6 +64,7 @@ typedef struct {
   int busy;
   unsigned fail_count;
   unsigned pattern_count;
+  int split;
 } node_state_t;
 
 typedef struct {
@@ -468,7 +469,7 @@ static long long status_word(int n) {
   node_state_t *s = &model.node[n];
   return (long long)s->fail | ((long long)s->overrun << 1) | ((long long)s->framing << 2) |
          ((long long)s->busy << 3) | ((long long)(s->fail_count & 0xFFFFu) << 4) |
-         ((long long)(s->pattern_count & 0xFFFFu) << 20);
+         ((long long)(s->pattern_count & 0xFFFFu) << 20) | ((long long)s->split << 36);
 }
 
 static void note_status(int n, long long cycle) {
@@ -530,22 +531,29 @@ static void do_shift(int n, int slice, long long arrival, field_t *field, int fi
       note_status(n, cycle + 1);
     }
   } else {
-    /* responses go into the expected positions of this slice */
-    int consecutive = 1;
-    for (int k = 1; k < field->count; k++)
-      if (field->arrival[k] != field->arrival[k - 1] + 1) consecutive = 0;
+    /* Responses go into the expected positions of this slice, unless those span two words
+     * that did not arrive in consecutive cycles. The fill writes them in any case. */
     int base_word = c->offset / 16;
-    for (int i = 0; i < c->channels; i++) {
-      int bit = c->offset + c->channels + i;
-      int k = bit / 16 - base_word;
-      if (field->index[k] < 0) continue;
-      entry_t *e = &entries[field->index[k]];
-      uint16_t one = (uint16_t)(1u << (bit % 16));
-      if ((response >> i) & 1u)
-        e->data |= one;
-      else
-        e->data &= (uint16_t)~one;
-      if (!consecutive) e->care &= (uint16_t)~one;
+    int first = (c->offset + c->channels) / 16 - base_word;
+    int last = (c->offset + 2 * c->channels - 1) / 16 - base_word;
+    int split = last != first && field->arrival[last] != field->arrival[first] + 1;
+    if (split && !fill) {
+      if (!s->split) {
+        s->split = 1;
+        note_status(n, cycle + 1);
+      }
+    } else {
+      for (int i = 0; i < c->channels; i++) {
+        int bit = c->offset + c->channels + i;
+        int k = bit / 16 - base_word;
+        if (field->index[k] < 0) continue;
+        entry_t *e = &entries[field->index[k]];
+        uint16_t one = (uint16_t)(1u << (bit % 16));
+        if ((response >> i) & 1u)
+          e->data |= one;
+        else
+          e->data &= (uint16_t)~one;
+      }
     }
   }
   add_shift(n, cycle, scan_in, response);

@@ -86,7 +86,8 @@ localparam logic [11:0] CONTROL_SYNC = 12'hA5C;
 localparam logic [1:0] OP_START = 2'b01;
 localparam logic [1:0] OP_CAPTURE = 2'b10;
 localparam logic [1:0] OP_END = 2'b11;
-localparam int STATUS_BITS = 36;
+localparam int STATUS_BITS = 37;
+localparam int STATUS_SPLIT = 36;
 
 // CORE MODELS
 logic [CHANNELS-1:0] core_scan_out[NUM_NODES];
@@ -464,13 +465,14 @@ endtask
 // STATUS
 function automatic string status_text(logic [STATUS_BITS-1:0] status);
   return $sformatf(
-      "fail %b overrun %b framing %b busy %b fail_count %0d pattern_count %0d",
+      "fail %b overrun %b framing %b busy %b fail_count %0d pattern_count %0d split %b",
       status[0],
       status[1],
       status[2],
       status[3],
       status[19:4],
-      status[35:20]
+      status[35:20],
+      status[STATUS_SPLIT]
   );
 endfunction
 

@@ -313,7 +313,7 @@ task automatic test_net_compare_off();
   stream_fill_expected();
   stream_run();
 
-  // the same with gaps, where split fields are not compared
+  // the same with gaps, which split some slices' expected positions
   stream_reset_words();
   put_pattern_set(4, 50, 1'b1);
   stream_spread(20);
