@@ -78,6 +78,10 @@ static const field_entry_t fields[] = {
     FIELD("NODE_STATUS.fail", SHK_NODE_STATUS_FAIL),
     FIELD("NODE_STATUS.overrun", SHK_NODE_STATUS_OVERRUN),
     FIELD("NODE_STATUS.framing", SHK_NODE_STATUS_FRAMING),
+/* A header without the split field leaves it out here, and the header test reports it. */
+#ifdef SHK_NODE_STATUS_SPLIT_SHIFT
+    FIELD("NODE_STATUS.split", SHK_NODE_STATUS_SPLIT),
+#endif
     FIELD("REPAIR_STATUS.status", SHK_REPAIR_STATUS_STATUS),
     FIELD("REPAIR_STATUS.changed", SHK_REPAIR_STATUS_CHANGED),
     FIELD("REPAIR_STATUS.unfused", SHK_REPAIR_STATUS_UNFUSED),

@@ -812,6 +812,7 @@ function automatic void spec_fields(output spec_field_t fields[$]);
       '{"NODE_STATUS.fail", 0, 8},
       '{"NODE_STATUS.overrun", 8, 8},
       '{"NODE_STATUS.framing", 16, 8},
+      '{"NODE_STATUS.split", 24, 8},
       '{"REPAIR_STATUS.status", 0, 2},
       '{"REPAIR_STATUS.changed", 2, 1},
       '{"REPAIR_STATUS.unfused", 3, 1},
