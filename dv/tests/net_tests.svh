@@ -321,6 +321,174 @@ task automatic test_net_compare_off();
   stream_run();
 endtask
 
+// SPLIT EXPECTED POSITIONS
+// A compare-off layout, where gap_at places a gap before field word gap_at of
+// every data slice, counted from the first word that holds field bits, or
+// after the last field word when gap_at is the number of field words.
+typedef struct {
+  int words;
+  int slices;
+  int channels;
+  int offset;
+  int shifts;
+  bit compare;
+} split_case_t;
+
+localparam int SPLIT_NODE = 5;
+localparam int SPLIT_PATTERNS = 4;
+localparam int GAP_NONE = -1;
+localparam int GAP_RANDOM = -2;
+localparam int NODE_STATUS_SPLIT_LSB = 24;  // NODE_STATUS bits 31:24
+
+function automatic int split_field_words(split_case_t layout);
+  return (layout.offset + 2 * layout.channels - 1) / 16 - layout.offset / 16 + 1;
+endfunction
+
+// The field word whose arrival after the one before it decides split, or -1
+// when the expected positions lie in one word
+function automatic int split_word(split_case_t layout);
+  int first = (layout.offset + layout.channels) / 16 - layout.offset / 16;
+  int last = (layout.offset + 2 * layout.channels - 1) / 16 - layout.offset / 16;
+  return last != first ? last : -1;
+endfunction
+
+// Spreads the words with gaps at the given field word of each data slice. With
+// GAP_RANDOM each slice takes its own place. Only the first gapped slices of
+// each pattern get gaps. Returns whether a shifted slice had its expected
+// positions split.
+function automatic bit split_spread(split_case_t layout, int gap_at, int gapped);
+  int field_words = split_field_words(layout);
+  int base = layout.offset / 16;
+  int first_shift = layout.shifts >= layout.slices ? 0 : layout.slices - layout.shifts;
+  int place[$];
+  bit split = 1'b0;
+  foreach (slice_word[s]) begin
+    int at = gap_at;
+    if (gap_at == GAP_RANDOM) at = $urandom_range(field_words + 1) - 1;
+    if (s % layout.slices >= gapped) at = GAP_NONE;
+    place.push_back(at);
+    if (at >= 0 && at == split_word(layout) && s % layout.slices >= first_shift) split = 1'b1;
+  end
+  bus_stream.delete();
+  word_entry.delete();
+  foreach (stream_words[i]) begin
+    int gap_before = 0;
+    foreach (slice_word[s]) begin
+      int w = i - slice_word[s];
+      if (w < 0 || w >= layout.words || place[s] < 0) continue;
+      if (w == base + place[s]) gap_before = $urandom_range(3, 1);
+      if (place[s] == field_words && w == base + field_words - 1) begin
+        // after the last field word, before the next word
+        word_entry.push_back(bus_stream.size());
+        bus_stream.push_back({1'b1, 1'b1, stream_words[i]});
+        repeat ($urandom_range(3, 1)) bus_stream.push_back({1'b0, 1'b0, BUS_WIDTH'($urandom())});
+        gap_before = -1;
+      end
+    end
+    if (gap_before < 0) continue;
+    repeat (gap_before) bus_stream.push_back({1'b0, 1'b0, BUS_WIDTH'($urandom())});
+    word_entry.push_back(bus_stream.size());
+    bus_stream.push_back({1'b1, 1'b1, stream_words[i]});
+  end
+  return split;
+endfunction
+
+// Reads split through the node status segment and NODE_STATUS, and compares
+// both with the expected value.
+task automatic split_check(bit expected, string step);
+  logic [STATUS_BITS-1:0] status[NUM_NODES];
+  logic [31:0] word;
+  node_read_status(status);
+  if (status[SPLIT_NODE][STATUS_SPLIT] !== expected) begin
+    tb_error($sformatf(
+             "%s: node %0d status %s, expected split %b",
+             step,
+             SPLIT_NODE,
+             status_text(
+                 status[SPLIT_NODE]
+             ),
+             expected
+             ));
+  end
+  reg_read("NODE_STATUS", word);
+  if (word[NODE_STATUS_SPLIT_LSB+:8] !== 8'(expected) << SPLIT_NODE) begin
+    tb_error($sformatf(
+             "%s: NODE_STATUS %h, split field %b, expected %b",
+             step,
+             word,
+             word[NODE_STATUS_SPLIT_LSB+:8],
+             8'(expected) << SPLIT_NODE
+             ));
+  end
+endtask
+
+// One pattern set per gap place on one layout, each after a configuration
+// write, which must clear the split of the set before.
+task automatic split_layout(split_case_t layout, int gapped = 65536);
+  bit compare_off = !layout.compare || !COMPARE_EN;
+  int field_words = split_field_words(layout);
+  bit split;
+  bit model_split;
+  bit last_split = 1'b0;
+  int lengths[CHANNELS];
+
+  foreach (lengths[ch]) lengths[ch] = $urandom_range(3 * layout.slices, 1);
+  // A quick acknowledge and a mask slice before every pattern keep overrun
+  // out, so that every slice of the shift range is applied.
+  core_setup(SPLIT_NODE, lengths, $urandom(), $urandom_range(2, 1), $urandom_range(2, 1));
+  net_deselect_all();
+  net_geometry(layout.words, 2, layout.slices);
+  net_node(SPLIT_NODE, layout.compare, layout.channels, layout.offset, 7, layout.shifts, 40);
+  net_print_layout();
+  $display("field words %0d, split at field word %0d", field_words, split_word(layout));
+  for (int gap_at = GAP_RANDOM; gap_at <= field_words; gap_at++) begin
+    node_apply();
+    if (!tap_pinbus_model) pinbus_set(1'b1);
+    if (last_split) split_check(1'b0, "after a configuration write");
+    stream_reset_words();
+    put_pattern_set(SPLIT_PATTERNS, 100, 1'b1);
+    split = split_spread(layout, gap_at, gapped) && compare_off;
+    stream_fill_expected();
+    // Every expected bit of a compare-off node is the inverse of its response,
+    // so each one written or left in place shows.
+    foreach (slice_word[s]) begin
+      for (int i = 0; i < layout.channels; i++) begin
+        if (compare_off || $urandom_range(9) == 0) flip_expected(SPLIT_NODE, s, i);
+      end
+    end
+    $display("gap at field word %0d: split expected %b", gap_at, split);
+    stream_run();
+    if (stream_status(SPLIT_NODE) & 2) tb_error("stream model: overrun, so a slice was not applied");
+    model_split = stream_status(SPLIT_NODE) >> STATUS_SPLIT;
+    if (model_split != split) begin
+      tb_error($sformatf("stream model split %b, the test placed %b", model_split, split));
+    end
+    split_check(split, $sformatf("gap at field word %0d", gap_at));
+    last_split = split;
+  end
+endtask
+
+// Compare-off fields with gaps at every field word in turn, at none and at
+// random places, against the model's returned stream and the split bit
+task automatic test_net_compare_split();
+  // expected positions across two words, the field over three
+  split_layout('{words: 3, slices: 6, channels: 12, offset: 10, shifts: 6, compare: 1'b0});
+  // two field words, both holding expected positions
+  split_layout('{words: 2, slices: 8, channels: 6, offset: 7, shifts: 8, compare: 1'b0});
+  // the field ends in the last word of the slice
+  split_layout('{words: 5, slices: 4, channels: 16, offset: 40, shifts: 4, compare: 1'b0});
+  // expected positions in one word
+  split_layout('{words: 2, slices: 8, channels: 8, offset: 8, shifts: 8, compare: 1'b0});
+  split_layout('{words: 3, slices: 6, channels: 16, offset: 16, shifts: 6, compare: 1'b0});
+  split_layout('{words: 1, slices: 16, channels: 5, offset: 3, shifts: 16, compare: 1'b0});
+  // compare on never splits
+  split_layout('{words: 3, slices: 6, channels: 12, offset: 10, shifts: 6, compare: 1'b1});
+  // a shift range shorter than the pattern, with gaps in every slice, then
+  // only in the slices outside the range
+  split_layout('{words: 3, slices: 6, channels: 12, offset: 10, shifts: 4, compare: 1'b0});
+  split_layout('{words: 2, slices: 8, channels: 6, offset: 7, shifts: 3, compare: 1'b0}, 5);
+endtask
+
 // The six-core stream of the response limit. Node 0 acknowledges after the
 // given delay, the others at their own limits.
 task automatic net_six_core_stream(int delay, int patterns, int slices, int gap_percent);
@@ -1023,6 +1191,7 @@ task automatic run_net_test(input string name, output bit found);
     "net_last_word_field": test_net_last_word_field();
     "net_compare_masks": test_net_compare_masks();
     "net_compare_off": test_net_compare_off();
+    "net_compare_split": test_net_compare_split();
     "net_capture_limit": test_net_capture_limit();
     "net_capture_late": test_net_capture_late();
     "net_framing": test_net_framing();
