@@ -585,6 +585,255 @@ task automatic test_bira_start_refused();
     tb_error("the offsets miss the end of the run");
 endtask
 
+// LOCK TIMELINE
+// BIST_STATUS[c] over APB in the cycles after the call that starts a run.
+// Runs of the same setup repeat it cycle for cycle, so runs sampled every
+// third cycle at three phases give every cycle. Each entry is
+// {analysis_busy, busy}, and an entry other than 0 locks the chain SIB and
+// refuses Program.
+localparam int LOCK_PHASES = 3;
+localparam int LOCK_TAIL = 30;  // offsets sampled after the end
+localparam int LOCK_LIMIT = 200_000;
+
+logic [1:0] lock_timeline[int];
+int lock_rise;  // first offset with busy 1
+int lock_end;  // first offset after it with busy and analysis_busy 0
+int lock_window;  // offsets with busy 0 and analysis_busy 1
+
+// Starts controller c's run through its status segment, which must be open
+// with the fault FIFO status and nothing else.
+task automatic lock_start(input int c);
+  logic [1023:0] status;
+  mem_seg_rw(ctrl_status_slot(c), 1024'(1) << CTRL_START, status);
+endtask
+
+task automatic lock_wait_idle(input int c);
+  logic [31:0] word;
+  int polls = 0;
+  do begin
+    reg_read("BIST_STATUS", word, c);
+    polls++;
+  end while ((reg_get(
+      word, "BIST_STATUS.busy"
+  ) != 0 || reg_get(
+      word, "BIST_STATUS.analysis_busy"
+  ) != 0) && polls < 20000);
+  if (polls >= 20000) tb_error($sformatf("controller %0d stays busy", c));
+endtask
+
+// One run sampled at one phase until LOCK_TAIL offsets after its end
+task automatic lock_map_run(input int c, input int phase);
+  longint call;
+  logic [31:0] word;
+  logic slverr;
+  int ended = -1;
+  bit risen = 1'b0;
+  @(negedge clk);
+  call = bus_cycle;
+  fork
+    lock_start(c);
+    for (int d = 3 + phase; d < LOCK_LIMIT; d += LOCK_PHASES) begin
+      logic [1:0] entry;
+      apb_transfer(1'b0, reg_addr("BIST_STATUS", c), '0, call + d, word, slverr);
+      entry = {1'(reg_get(word, "BIST_STATUS.analysis_busy")), 1'(reg_get(word, "BIST_STATUS.busy"))};
+      lock_timeline[d] = entry;
+      if (entry[0]) risen = 1'b1;
+      if (risen && entry == 2'b00 && ended < 0) ended = d;
+      if (ended >= 0 && d > ended + LOCK_TAIL) break;
+    end
+  join
+  if (ended < 0) tb_error($sformatf("phase %0d: run did not end", phase));
+  lock_wait_idle(c);
+endtask
+
+// Maps a run over every cycle, then finds its rise, its end and the cycles
+// with busy 0 and analysis_busy 1
+task automatic lock_map(input int c);
+  lock_timeline.delete();
+  for (int phase = 0; phase < LOCK_PHASES; phase++) lock_map_run(c, phase);
+  lock_rise = -1;
+  lock_end = -1;
+  lock_window = 0;
+  for (int d = 3; d < LOCK_LIMIT && lock_end < 0; d++) begin
+    if (!lock_timeline.exists(d)) break;
+    if (lock_rise < 0 && lock_timeline[d][0]) lock_rise = d;
+    else if (lock_rise >= 0 && lock_timeline[d] == 2'b00) lock_end = d;
+    else if (lock_rise >= 0 && lock_timeline[d] == 2'b10) lock_window++;
+  end
+  if (lock_rise < 0 || lock_end < 0) begin
+    tb_error("the sampled runs have no rise and end of busy");
+    return;
+  end
+  // the lock holds without a break to the end, and the runs agree after it
+  for (int d = lock_end; d <= lock_end + LOCK_TAIL; d++) begin
+    if (!lock_timeline.exists(d) || lock_timeline[d] != 2'b00) begin
+      tb_error($sformatf("offset %0d after the end: {analysis_busy, busy} %b", d,
+                         lock_timeline.exists(d) ? lock_timeline[d] : 2'bxx));
+    end
+  end
+  $display("controller %0d: busy from offset %0d, lock ends at %0d, %0d cycles with busy 0 and %s",
+           c, lock_rise, lock_end, lock_window, "analysis_busy 1");
+endtask
+
+// Expected lock for a request that the block evaluates within margin cycles
+// of the sampled offset: 1 locked, 0 free, -1 either.
+function automatic int lock_expect(int offset, int margin);
+  int locked = 0;
+  int free = 0;
+  for (int d = offset - margin; d <= offset + margin; d++) begin
+    if (!lock_timeline.exists(d)) return -1;
+    if (lock_timeline[d] != 2'b00) locked++;
+    else free++;
+  end
+  if (free == 0) return 1;
+  if (locked == 0 && offset - margin >= lock_end) return 0;
+  return -1;
+endfunction
+
+// Whether every cycle within margin of the offset has busy 0 and analysis_busy 1
+function automatic bit lock_analysis_only(int offset, int margin);
+  for (int d = offset - margin; d <= offset + margin; d++) begin
+    if (!lock_timeline.exists(d) || lock_timeline[d] != 2'b10) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+// CHAIN LOCK DURING ANALYSIS
+// A shadow value with random enables and lines within the memory's widths
+function automatic logic [37:0] bira_random_shadow(int m);
+  int rows = 1 << spec_row_bits(m);
+  int ios = mem_width(m);
+  return repair_value_of($urandom_range(3), $urandom_range(rows - 1), $urandom_range(rows - 1),
+                         $urandom_range(3), $urandom_range(ios - 1), $urandom_range(ios - 1));
+endfunction
+
+// Accesses that controller c's memories still have to make in the running
+// March. With every memory in a group of its own, each takes a cycle at least.
+task automatic bira_accesses_left(input int c, output int left);
+  left = 0;
+  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+    int size;
+    mem_model_log_size(SLOTS_PER_CONTROLLER * c + j, size);
+    left += march_access_count(SLOTS_PER_CONTROLLER * c + j) - size;
+  end
+endtask
+
+localparam int LOCK_ATTEMPT_ACCESSES = 1200;  // accesses left when an attempt starts
+localparam int LOCK_TAP_MARGIN = 2;  // cycles around the estimated Update-DR
+
+task automatic test_bira_chain_lock();
+  slot_flags_t attempt_open;
+  slot_flags_t status_open;
+  seg_array_t rvalues;
+  logic [1023:0] fifo;
+  logic [1023:0] control;
+  int attempts = 0;
+  int largest = 0;
+  int left;
+  int decided[2] = '{0, 0};
+  int either = 0;
+  int analysis_only = 0;
+  int none[$];
+
+  bira_init();
+  for (int m = 0; m < MEMORIES; m++) repair_value[m] = bira_random_shadow(m);
+  bira_write_chain();
+  repair_check_chain();
+  // a group per memory, so that the run outlasts several attempts
+  for (int m = 0; m < 8; m++) begin
+    plan_enable[m] = 1'b1;
+    plan_group[m]  = m;
+    bira_every_read_fails(m);
+  end
+  repair_configure(0);
+  for (int s = 0; s < SLOTS_PER_CONTROLLER; s++) begin
+    bira_tested[0][s] = 1'b1;
+    bira_shadow[0][s] = repair_value[s];
+  end
+
+  // attempts while the records stream into the FIFO
+  foreach (attempt_open[s]) attempt_open[s] = 1'b0;
+  attempt_open[ctrl_status_slot(0)] = 1'b1;
+  attempt_open[fifo_status_slot(0)] = 1'b1;
+  status_open = attempt_open;
+  attempt_open[CHAIN_SLOT] = 1'b1;
+  repair_start(0);
+  forever begin
+    bira_accesses_left(0, left);
+    if (left < LOCK_ATTEMPT_ACCESSES) break;
+    net_scan(net_shift_back_values(), attempt_open, rvalues);
+    if (o_mem_ready[MEMORIES-1:SLOTS_PER_CONTROLLER] !== '1) begin
+      tb_error($sformatf("o_mem_ready %b after an attempt to open the chain SIB", o_mem_ready));
+    end
+    // the SIB and the path length are checked by this scan
+    net_scan(net_shift_back_values(), status_open, rvalues);
+    fifo = rvalues[fifo_status_slot(0)];
+    control = rvalues[ctrl_status_slot(0)];
+    attempts++;
+    if (fifo_count(fifo) > largest) largest = fifo_count(fifo);
+    if (fifo[FIFO_ANALYSIS_BUSY] !== 1'b1) begin
+      tb_error("analysis_busy 0 after an attempt that was to come while it is 1");
+    end
+    $display("attempt %0d: busy %b analysis_busy %b, %0d records in the FIFO, %0d accesses left",
+             attempts, control[CTRL_BUSY], fifo[FIFO_ANALYSIS_BUSY], fifo_count(fifo), left);
+  end
+  if (attempts < 2) tb_error($sformatf("only %0d attempts during the run", attempts));
+  $display("largest FIFO count seen %0d of %0d", largest, FIFO_DEPTH);
+  repair_finish(0);
+  repair_check_chain();
+  bira_check(0);
+
+  // The same run again, with attempts whose Update-DR lands around the end
+  // of the lock, one cycle apart. The attempt scan has the same path as the
+  // start scan, so its Update-DR comes exactly the offset after the start's.
+  mem_open('{ctrl_status_slot(0), fifo_status_slot(0)});
+  lock_map(0);
+  for (int offset = lock_end - lock_rise - 12; offset <= lock_end - lock_rise + 10; offset++) begin
+    longint call;
+    int sampled = lock_rise + offset - 1;
+    int expected = lock_expect(sampled, LOCK_TAP_MARGIN);
+    bit opened;
+    @(negedge clk);
+    call = bus_cycle;
+    net_chain_locked = 1'b1;
+    lock_start(0);
+    wait_until_cycle(call + offset);
+    net_scan(net_shift_back_values(), attempt_open, rvalues);
+    lock_wait_idle(0);
+    wait_cycles(2);
+    // With the memories idle, o_mem_ready is low only while the SIB is open.
+    opened = o_mem_ready === '0;
+    if (!opened && o_mem_ready !== '1) begin
+      tb_error($sformatf("offset %0d: o_mem_ready %b after the run", offset, o_mem_ready));
+    end
+    if (expected >= 0 && opened != (expected == 0)) begin
+      tb_error($sformatf(
+               "offset %0d: chain SIB %s, expected %s ({analysis_busy, busy} %b at sample %0d)",
+               offset,
+               opened ? "open" : "closed",
+               expected == 0 ? "open" : "closed",
+               lock_timeline[sampled],
+               sampled
+               ));
+    end
+    if (expected < 0) either++;
+    else decided[expected]++;
+    if (expected == 1 && lock_analysis_only(sampled, LOCK_TAP_MARGIN)) analysis_only++;
+    // the closing scan checks the SIB and, when open, every shadow value
+    net_chain_locked = 1'b0;
+    net_sib_open[CHAIN_SLOT] = opened;
+    mem_open('{ctrl_status_slot(0), fifo_status_slot(0)});
+  end
+  $display("attempts at the end: %0d locked, %0d open, %0d either, %0d locked by analysis alone",
+           decided[1], decided[0], either, analysis_only);
+  if (decided[0] == 0 || decided[1] == 0) tb_error("the attempts miss the end of the lock");
+  if (lock_window == 0) $display("busy covers analysis_busy, so no attempt is locked by it alone");
+  else if (analysis_only == 0) $display("no attempt fell wholly in the analysis window");
+  mem_open(none);
+  repair_check_chain();
+  bira_check(0);
+endtask
+
 // DISPATCH
 task automatic run_bira_test(input string name, output bit found);
   found = 1'b1;
@@ -598,6 +847,7 @@ task automatic run_bira_test(input string name, output bit found);
     "bira_build_off": test_bira_build_off();
     "bira_fifo_fill": test_bira_fifo_fill();
     "bira_start_refused": test_bira_start_refused();
+    "bira_chain_lock": test_bira_chain_lock();
     default: found = 1'b0;
   endcase
 endtask
