@@ -827,6 +827,148 @@ task automatic test_fuse_refusals();
   repair_load(1'b1);
 endtask
 
+// PROGRAM WHILE ANALYSIS RUNS
+// BIST_STATUS[0] must show analysis_busy before and after a request, so that
+// the request came while it was 1.
+task automatic fuse_expect_analysis(input string step);
+  logic [31:0] word;
+  reg_read("BIST_STATUS", word, 0);
+  if (reg_get(word, "BIST_STATUS.analysis_busy") != 1) begin
+    tb_error($sformatf("%s: BIST_STATUS[0] %h, analysis_busy is not 1", step, word));
+  end
+endtask
+
+// A refused Program ends at once with error 5, touches no OTP word and
+// changes neither the list end nor the unfused bits.
+task automatic fuse_expect_refused(input string step);
+  logic [31:0] word;
+  logic [31:0] irq;
+  reg_read("FUSE_STATUS", word);
+  if (reg_get(word, "FUSE_STATUS.program_busy") != 0 || reg_get(
+          word, "FUSE_STATUS.program_done") != 1 || reg_get(
+          word, "FUSE_STATUS.program_error") != PROGRAM_BUSY) begin
+    tb_error($sformatf("%s: FUSE_STATUS %h, expected Program done with error %0d", step, word,
+                       PROGRAM_BUSY));
+  end
+  if (reg_get(word, "FUSE_STATUS.fuse_used") != repair_fuse_used) begin
+    tb_error($sformatf("%s: fuse_used %0d, expected %0d", step,
+                       reg_get(word, "FUSE_STATUS.fuse_used"), repair_fuse_used));
+  end
+  reg_read("UNFUSED", word);
+  if (word[MEMORIES-1:0] !== repair_unfused) begin
+    tb_error($sformatf("%s: UNFUSED %h, expected %h", step, word, repair_unfused));
+  end
+  reg_read("IRQ_STATUS", irq);
+  if (reg_get(irq, "IRQ_STATUS.fuse_done") != 1) tb_error($sformatf("%s: fuse_done not set", step));
+  reg_write("IRQ_STATUS", reg_put("IRQ_STATUS.fuse_done", 1));
+  if (u_otp.access_count() != 0) begin
+    tb_error($sformatf("%s: the refused Program made %0d OTP requests, %0d of them writes", step,
+                       u_otp.access_count(), u_otp.log_size()));
+  end
+endtask
+
+localparam int FUSE_APB_MARGIN = 2;  // cycles around the write's access cycle
+
+task automatic test_fuse_analysis_busy();
+  logic [31:0] command;
+  logic [31:0] word;
+  logic [1023:0] status;
+  int polls;
+  int decided[2] = '{0, 0};
+  int either = 0;
+  int analysis_only = 0;
+  int none[$];
+
+  // something to program: a repair applied on controller 1
+  repair_init();
+  plan_enable[8] = 1'b1;
+  fuse_cell_fault(8, 5, 2);
+  fuse_test_and_apply(1);
+  if (repair_unfused == '0) tb_error("analysis gave nothing to program");
+  reg_write("IRQ_STATUS", reg_put("IRQ_STATUS.fuse_done", 1));
+
+  // a long analysis on controller 0
+  for (int m = 0; m < 8; m++) begin
+    plan_enable[m] = 1'b1;
+    plan_group[m]  = m;
+    bira_every_read_fails(m);
+  end
+  repair_configure(0);
+  command = reg_put("FUSE_CMD.program", 1) | reg_put("FUSE_CMD.key", regs_key());
+
+  // over APB with the key
+  u_otp.clear_log();
+  repair_start(0);
+  fuse_expect_analysis("before the APB request");
+  reg_write("FUSE_CMD", command);
+  fuse_expect_analysis("after the APB request");
+  fuse_expect_refused("Program over APB during analysis");
+  repair_finish(0);
+
+  // from the loader status segment, with program_enable
+  loader_enable(1'b1);
+  u_otp.clear_log();
+  repair_start(0);
+  loader_open();
+  fuse_expect_analysis("before the setup-network request");
+  mem_seg_rw(LOADER_STATUS_SLOT, 1024'(1) << LOADER_PROGRAM, status);
+  fuse_expect_analysis("after the setup-network request");
+  polls = 0;
+  do begin
+    mem_seg_read(LOADER_STATUS_SLOT, status);
+    polls++;
+  end while (status[LOADER_PROGRAM_DONE] !== 1'b1 && polls < 10);
+  if (loader_program_error(status) != PROGRAM_BUSY || loader_unfused(status) !== repair_unfused) begin
+    tb_error($sformatf("setup-network request during analysis: loader status bits 10:0 %b, %s",
+                       status[10:0], "expected Program done with error 5"));
+  end
+  fuse_expect_refused("Program from the setup network during analysis");
+  repair_finish(0);
+
+  // once the analysis is over, Program writes exactly the one planned record
+  repair_program(-1);
+  if (repair_unfused != '0) tb_error("the unfused bits survive Program");
+
+  // Requests over APB one cycle apart around the end of the lock. Nothing is
+  // unfused now, so a Program that is not refused ends without error.
+  mem_open('{ctrl_status_slot(0), fifo_status_slot(0)});
+  lock_map(0);
+  u_otp.clear_log();
+  for (int offset = lock_end - 12; offset <= lock_end + 8; offset++) begin
+    longint call;
+    logic slverr;
+    int expected = lock_expect(offset + 1, FUSE_APB_MARGIN);
+    int code;
+    @(negedge clk);
+    call = bus_cycle;
+    fork
+      lock_start(0);
+      apb_transfer(1'b1, reg_addr("FUSE_CMD"), command, call + offset, word, slverr);
+    join
+    lock_wait_idle(0);
+    reg_read("FUSE_STATUS", word);
+    code = int'(reg_get(word, "FUSE_STATUS.program_error"));
+    if (reg_get(word, "FUSE_STATUS.program_done") != 1 || !(code inside {PROGRAM_OK, PROGRAM_BUSY}))
+    begin
+      tb_error($sformatf("offset %0d: FUSE_STATUS %h", offset, word));
+    end
+    if (expected >= 0 && code != (expected ? PROGRAM_BUSY : PROGRAM_OK)) begin
+      tb_error($sformatf("offset %0d: Program error %0d, expected %0d ({analysis_busy, busy} %b)",
+                         offset, code, expected ? PROGRAM_BUSY : PROGRAM_OK,
+                         lock_timeline[offset+1]));
+    end
+    if (expected < 0) either++;
+    else decided[expected]++;
+    if (expected == 1 && lock_analysis_only(offset + 1, FUSE_APB_MARGIN)) analysis_only++;
+  end
+  $display("requests at the end: %0d refused, %0d taken, %0d either, %0d refused by analysis alone",
+           decided[1], decided[0], either, analysis_only);
+  if (decided[0] == 0 || decided[1] == 0) tb_error("the requests miss the end of the lock");
+  if (lock_window == 0) $display("busy covers analysis_busy, so no request is refused by it alone");
+  if (u_otp.log_size() != 0) tb_error($sformatf("%0d OTP writes around the end", u_otp.log_size()));
+  mem_open(none);
+endtask
+
 // The whole flow on every controller
 task automatic test_fuse_repair_flow();
   repair_init();
@@ -867,6 +1009,7 @@ task automatic run_fuse_test(input string name, output bit found);
     "fuse_mismatch_reload": test_fuse_mismatch_reload();
     "fuse_leftover_boundary": test_fuse_leftover_boundary();
     "fuse_refusals": test_fuse_refusals();
+    "fuse_analysis_busy": test_fuse_analysis_busy();
     "fuse_repair_flow": test_fuse_repair_flow();
     default: found = 1'b0;
   endcase
