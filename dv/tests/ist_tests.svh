@@ -162,7 +162,9 @@ task automatic ist_play_six_cores(input int patterns, output real rate);
             node_status, "NODE_STATUS.overrun"
         ) >> n) & 1) != expected[1] || ((reg_get(
             node_status, "NODE_STATUS.framing"
-        ) >> n) & 1) != expected[2]) begin
+        ) >> n) & 1) != expected[2] || ((reg_get(
+            node_status, "NODE_STATUS.split"
+        ) >> n) & 1) != expected[STATUS_SPLIT]) begin
       tb_error($sformatf(
                "NODE_STATUS %h, node %0d expected %s", node_status, n, status_text(expected)));
     end
