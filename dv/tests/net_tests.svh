@@ -393,31 +393,34 @@ function automatic bit split_spread(split_case_t layout, int gap_at, int gapped)
   return split;
 endfunction
 
-// Reads split through the node status segment and NODE_STATUS, and compares
-// both with the expected value.
-task automatic split_check(bit expected, string step);
+// Reads split through the status segments of the enabled nodes and through
+// NODE_STATUS, and compares both with one expected bit per node.
+task automatic split_check(logic [NUM_NODES-1:0] expected, string step);
   logic [STATUS_BITS-1:0] status[NUM_NODES];
   logic [31:0] word;
   node_read_status(status);
-  if (status[SPLIT_NODE][STATUS_SPLIT] !== expected) begin
-    tb_error($sformatf(
-             "%s: node %0d status %s, expected split %b",
-             step,
-             SPLIT_NODE,
-             status_text(
-                 status[SPLIT_NODE]
-             ),
-             expected
-             ));
+  for (int n = 0; n < NUM_NODES; n++) begin
+    if (!node_cfg[n].enable) continue;
+    if (status[n][STATUS_SPLIT] !== expected[n]) begin
+      tb_error($sformatf(
+               "%s: node %0d status %s, expected split %b",
+               step,
+               n,
+               status_text(
+                   status[n]
+               ),
+               expected[n]
+               ));
+    end
   end
   reg_read("NODE_STATUS", word);
-  if (word[NODE_STATUS_SPLIT_LSB+:8] !== 8'(expected) << SPLIT_NODE) begin
+  if (word[NODE_STATUS_SPLIT_LSB+:NUM_NODES] !== expected) begin
     tb_error($sformatf(
              "%s: NODE_STATUS %h, split field %b, expected %b",
              step,
              word,
-             word[NODE_STATUS_SPLIT_LSB+:8],
-             8'(expected) << SPLIT_NODE
+             word[NODE_STATUS_SPLIT_LSB+:NUM_NODES],
+             expected
              ));
   end
 endtask
@@ -444,7 +447,7 @@ task automatic split_layout(split_case_t layout, int gapped = 65536);
   for (int gap_at = GAP_RANDOM; gap_at <= field_words; gap_at++) begin
     node_apply();
     if (!tap_pinbus_model) pinbus_set(1'b1);
-    if (last_split) split_check(1'b0, "after a configuration write");
+    if (last_split) split_check('0, "after a configuration write");
     stream_reset_words();
     put_pattern_set(SPLIT_PATTERNS, 100, 1'b1);
     split = split_spread(layout, gap_at, gapped) && compare_off;
@@ -463,8 +466,51 @@ task automatic split_layout(split_case_t layout, int gapped = 65536);
     if (model_split != split) begin
       tb_error($sformatf("stream model split %b, the test placed %b", model_split, split));
     end
-    split_check(split, $sformatf("gap at field word %0d", gap_at));
+    split_check(NUM_NODES'(split) << SPLIT_NODE, $sformatf("gap at field word %0d", gap_at));
     last_split = split;
+  end
+endtask
+
+// Two compare-off nodes in one slice, the first with its expected positions
+// across words 1 and 2, the second with them in word 3. A gap before each word
+// of the slice in turn splits only the first node's.
+task automatic split_two_nodes();
+  localparam int OTHER_NODE = 2;
+  split_case_t layout = '{words: 4, slices: 6, channels: 12, offset: 10, shifts: 6, compare: 1'b0};
+  logic [NUM_NODES-1:0] expected;
+  logic [NUM_NODES-1:0] last_expected = '0;
+  int lengths[CHANNELS];
+
+  foreach (lengths[ch]) lengths[ch] = $urandom_range(18, 1);
+  core_setup(SPLIT_NODE, lengths, $urandom(), 1, 1);
+  core_setup(OTHER_NODE, lengths, $urandom(), 2, 1);
+  net_deselect_all();
+  net_geometry(layout.words, 2, layout.slices);
+  net_node(SPLIT_NODE, 1'b0, 12, 10, 7, 6, 40);
+  net_node(OTHER_NODE, 1'b0, 8, 40, 20, 6, 40);
+  net_print_layout();
+  for (int gap_at = GAP_NONE; gap_at <= layout.words; gap_at++) begin
+    // the gap places count from word 0 of the slice for both nodes
+    split_case_t whole = layout;
+    whole.offset = 0;
+    whole.channels = 8 * layout.words;
+    node_apply();
+    if (!tap_pinbus_model) pinbus_set(1'b1);
+    if (last_expected != 0) split_check('0, "after a configuration write");
+    stream_reset_words();
+    put_pattern_set(SPLIT_PATTERNS, 100, 1'b1);
+    void'(split_spread(whole, gap_at, 65536));
+    stream_fill_expected();
+    foreach (slice_word[s]) begin
+      for (int i = 0; i < 12; i++) flip_expected(SPLIT_NODE, s, i);
+      for (int i = 0; i < 8; i++) flip_expected(OTHER_NODE, s, i);
+    end
+    expected = '0;
+    expected[SPLIT_NODE] = gap_at == 2;
+    $display("gap before slice word %0d: split expected %b", gap_at, expected);
+    stream_run();
+    split_check(expected, $sformatf("gap before slice word %0d", gap_at));
+    last_expected = expected;
   end
 endtask
 
@@ -487,6 +533,7 @@ task automatic test_net_compare_split();
   // only in the slices outside the range
   split_layout('{words: 3, slices: 6, channels: 12, offset: 10, shifts: 4, compare: 1'b0});
   split_layout('{words: 2, slices: 8, channels: 6, offset: 7, shifts: 3, compare: 1'b0}, 5);
+  split_two_nodes();
 endtask
 
 // The six-core stream of the response limit. Node 0 acknowledges after the
