@@ -1165,9 +1165,9 @@ shift's responses. It then writes none of them, so every expected position of
 that slice passes unchanged, and it sets the sticky ``split`` status bit. The
 shift itself takes place as usual. Gaps anywhere else in the stream, inside
 the field or not, do not affect the returned data, and ``split`` is never set
-with compare on. A tester or sequencer that reads ``split`` as 1 must treat
-the returned responses of the node's patterns since the last configuration
-write as incomplete.
+with compare on or for a slice that is not applied. A tester or sequencer
+that reads ``split`` as 1 must treat the returned responses of the node's
+patterns since the last configuration write as incomplete.
 
 A gap does move the shifts after it relative to the capture handshake. In a
 stream that meets the response limit only without gaps, a gap can therefore
