@@ -2,7 +2,9 @@
 module shk_rep
   import shk_pkg::*;
 #(
-  parameter mem_table_t MEM_TABLE = MEM_TABLE_DEFAULT
+  parameter mem_table_t MEM_TABLE = MEM_TABLE_DEFAULT,
+  parameter int unsigned MEMS = NUM_MEMS,  // memories on the chain, the first of the table
+  parameter int unsigned FUSE_WORDS = OTP_WORDS
 ) (
   input  logic clk,
   input  logic i_rst_n,
@@ -59,6 +61,7 @@ module shk_rep
   localparam int unsigned BIT_W = $clog2(ROW_W + 1);
   localparam int unsigned WORD_BIT_W = $clog2(OTP_DATA_W);
   localparam int unsigned TABLE_POS_W = FUSE_POS_W - 1;
+  localparam logic [FUSE_POS_W-1:0] FUSE_END = FUSE_POS_W'(FUSE_WORDS * OTP_DATA_W);
   // Two bits a cycle halve the parser's logic and add about 220 cycles to the load at OTP
   // latency 8. Four also works, if the load needs the time.
   localparam int unsigned PARSE_STEP = 2;
@@ -85,6 +88,7 @@ module shk_rep
   logic [WAIT_W-1:0] wait_r;
   logic [FUSE_POS_W-1:0] ptr_r;
   logic [FUSE_POS_W-1:0] ptr_nxt;
+  logic ptr_end;  // the whole fuse is parsed
   logic record_r;  // the memory in pass 2 has a record
   logic [LEFT_W-1:0] left_r;  // fuse bits the memory in pass 2 still needs
   logic [3:0] enables_r;
@@ -214,7 +218,8 @@ module shk_rep
   logic walk_chain_last;
 
   shk_rep_walk #(
-    .MEM_TABLE(MEM_TABLE)
+    .MEM_TABLE(MEM_TABLE),
+    .MEMS(MEMS)
   ) u_walk (
     .clk(clk),
     .i_rst_n(i_rst_n),
@@ -246,7 +251,8 @@ module shk_rep
   logic word_hit;
 
   shk_rep_otp #(
-    .GROUP(PARSE_STEP)
+    .GROUP(PARSE_STEP),
+    .FUSE_WORDS(FUSE_WORDS)
   ) u_otp (
     .clk(clk),
     .i_rst_n(i_rst_n),
@@ -284,12 +290,15 @@ module shk_rep
   logic parse_error;
   logic [FUSE_POS_W-1:0] parse_used;
 
+  assign ptr_end = ptr_r >= FUSE_END;
   assign parse_take = (mode_r == M_PARSE) & word_hit;
-  assign parse_finish = (mode_r == M_PARSE) & ptr_r[FUSE_POS_W-1];
+  assign parse_finish = (mode_r == M_PARSE) & ptr_end;
 
   shk_rep_parse #(
     .MEM_TABLE(MEM_TABLE),
-    .STEP(PARSE_STEP)
+    .STEP(PARSE_STEP),
+    .MEMS(MEMS),
+    .FUSE_WORDS(FUSE_WORDS)
   ) u_parse (
     .clk(clk),
     .i_rst_n(i_rst_n),
@@ -343,7 +352,7 @@ module shk_rep
   assign load_step = (mode_r == M_CHAIN) & (~from_fuse | word_hit);
   assign load_bit = from_fuse & fuse_bit;
   assign load_end = load_step & walk_chain_last;
-  assign chain_jump = ((mode_r == M_PARSE) & ptr_r[FUSE_POS_W-1]) | (load_step & walk_mem_last);
+  assign chain_jump = ((mode_r == M_PARSE) & ptr_end) | (load_step & walk_mem_last);
   assign last_enable = (walk_field == '0) & (walk_bit == BIT_W'(3));
   assign record_enables = {fuse_bit, enables_r[2:0]};
 
@@ -411,7 +420,9 @@ module shk_rep
   program_error_e prog_error;
   logic [FUSE_POS_W-1:0] prog_new_end;
 
-  shk_rep_prog u_prog (
+  shk_rep_prog #(
+    .FUSE_WORDS(FUSE_WORDS)
+  ) u_prog (
     .clk(clk),
     .i_rst_n(i_rst_n),
     .i_start(program_start),
@@ -458,8 +469,8 @@ module shk_rep
         end else if (load_step && from_fuse) begin
           ptr_nxt = ptr_r + 1'b1;
         end
-        if (mode_r == M_PARSE && !ptr_r[FUSE_POS_W-1]) begin
-          otp_need = ~ptr_nxt[FUSE_POS_W-1];
+        if (mode_r == M_PARSE && !ptr_end) begin
+          otp_need = ptr_nxt < FUSE_END;
           otp_ahead = 1'b1;
         end else begin
           otp_need = left_nxt != '0;
@@ -510,7 +521,7 @@ module shk_rep
         end
 
         M_PARSE: begin
-          if (ptr_r[FUSE_POS_W-1]) begin
+          if (ptr_end) begin
             mode_r <= M_CHAIN;
             record_r <= next_record;
           end

@@ -3,6 +3,7 @@ module shk_rep_otp
   import shk_pkg::*;
 #(
   parameter int unsigned GROUP = 2,  // bits a cycle of the parser
+  parameter int unsigned FUSE_WORDS = OTP_WORDS,
   localparam int unsigned WORD_BIT_W = $clog2(OTP_DATA_W),
   localparam int unsigned GROUP_LOW_W = $clog2(GROUP)
 ) (
@@ -37,7 +38,8 @@ module shk_rep_otp
   input  logic [OTP_DATA_W-1:0] i_otp_rdata
 );
 
-  localparam logic [OTP_ADDR_W-1:0] LAST_WORD = OTP_ADDR_W'(OTP_WORDS - 1);
+  localparam logic [OTP_ADDR_W-1:0] LAST_WORD = OTP_ADDR_W'(FUSE_WORDS - 1);
+  localparam logic [FUSE_POS_W-1:0] FUSE_END = FUSE_POS_W'(FUSE_WORDS * OTP_DATA_W);
 
   // window
   logic [OTP_ADDR_W-1:0] cur_addr_r;
@@ -123,7 +125,7 @@ module shk_rep_otp
   // BIT SELECT
   // One select serves the parser's groups, the chain pass and the Program scan.
   assign o_hit = cur_valid_r & (cur_addr_r == i_pos[FUSE_POS_W-2:WORD_BIT_W]) &
-      ~i_pos[FUSE_POS_W-1];
+      (i_pos < FUSE_END);
   assign o_group = cur_data_r[{i_pos[WORD_BIT_W-1:GROUP_LOW_W], GROUP_LOW_W'(0)}+:GROUP];
   assign o_bit = o_group[i_pos[GROUP_LOW_W-1:0]];
   assign o_word = cur_data_r;

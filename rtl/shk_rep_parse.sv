@@ -4,6 +4,8 @@ module shk_rep_parse
 #(
   parameter mem_table_t MEM_TABLE = MEM_TABLE_DEFAULT,
   parameter int unsigned STEP = 2,  // 2 or 4
+  parameter int unsigned MEMS = NUM_MEMS,  // valid indices
+  parameter int unsigned FUSE_WORDS = OTP_WORDS,
   localparam int unsigned MEM_W = $clog2(NUM_MEMS)
 ) (
   input  logic clk,
@@ -23,6 +25,7 @@ module shk_rep_parse
   localparam logic [MEM_W-1:0] SKIP_INDEX = '1;
   localparam logic [7:0] CRC_POLY = 8'h07;
   localparam logic [7:0] CRC_INIT = 8'hFF;
+  localparam logic [FUSE_POS_W-1:0] FUSE_END = FUSE_POS_W'(FUSE_WORDS * OTP_DATA_W);
 
   typedef enum logic [2:0] {
     ST_START,
@@ -119,7 +122,7 @@ module shk_rep_parse
               count_nxt = count_nxt - 1'b1;
             end else if (index_nxt == SKIP_INDEX) begin
               state_nxt = ST_START;
-            end else if (index_nxt >= MEM_W'(NUM_MEMS)) begin
+            end else if (index_nxt >= MEM_W'(MEMS)) begin
               state_nxt = ST_ERROR;
               failed = 1'b1;
             end else begin
@@ -171,7 +174,7 @@ module shk_rep_parse
     if (i_finish) begin
       if (state_r == ST_START) begin
         state_nxt = ST_END;
-        used_nxt = FUSE_POS_W'(FUSE_BITS);
+        used_nxt = FUSE_END;
       end else if (state_r != ST_END && state_r != ST_ERROR) begin
         state_nxt = ST_ERROR;
         used_nxt = start_r;
@@ -209,7 +212,7 @@ module shk_rep_parse
   a_finish_alone : assert property (@(posedge clk) disable iff (!i_rst_n)
     !(i_finish && i_valid));
   a_write_valid_index : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_write |-> o_write_mem < MEM_W'(NUM_MEMS));
+    o_write |-> o_write_mem < MEM_W'(MEMS));
   a_group_aligned : assert property (@(posedge clk) disable iff (!i_rst_n)
     i_valid |-> i_pos[LOW_W-1:0] == '0);
   a_bits_in_order : assert property (@(posedge clk) disable iff (!i_rst_n)

@@ -2,6 +2,7 @@
 module shk_rep_prog
   import shk_pkg::*;
 #(
+  parameter int unsigned FUSE_WORDS = OTP_WORDS,
   localparam int unsigned MEM_W = $clog2(NUM_MEMS),
   localparam int unsigned FIELD_W = 3
 ) (
@@ -41,7 +42,7 @@ module shk_rep_prog
   output logic [FUSE_POS_W-1:0] o_new_end
 );
 
-  localparam logic [FUSE_POS_W-1:0] FUSE_END = FUSE_POS_W'(FUSE_BITS);
+  localparam logic [FUSE_POS_W-1:0] FUSE_END = FUSE_POS_W'(FUSE_WORDS * OTP_DATA_W);
   localparam int unsigned WORD_BIT_W = $clog2(OTP_DATA_W);
   localparam int unsigned START_W = FUSE_POS_W - 1;
   localparam logic [WORD_BIT_W-1:0] WORD_LAST = '1;
@@ -286,7 +287,7 @@ module shk_rep_prog
       end
 
       PH_SCAN: begin
-        if (ptr_r[FUSE_POS_W-1]) begin
+        if (ptr_r >= FUSE_END) begin
           phase_nxt = PH_SIZE;
           encode_start = 1'b1;
           ptr_nxt = skip_end_r;
@@ -450,7 +451,7 @@ module shk_rep_prog
       o_addr = flush_word_r;
       o_pos = {1'b0, flush_word_r, WORD_BIT_W'(0)};
     end else if (phase_r == PH_SCAN) begin
-      o_need = ~ptr_nxt[FUSE_POS_W-1];
+      o_need = ptr_nxt < FUSE_END;
       o_ahead = 1'b1;
     end
   end

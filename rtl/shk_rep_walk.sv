@@ -3,6 +3,7 @@ module shk_rep_walk
   import shk_pkg::*;
 #(
   parameter mem_table_t MEM_TABLE = MEM_TABLE_DEFAULT,
+  parameter int unsigned MEMS = NUM_MEMS,  // memories on the chain, the first of the table
   localparam int unsigned MEM_W = $clog2(NUM_MEMS),
   localparam int unsigned FIELD_W = 3,
   localparam int unsigned BIT_W = $clog2(ROW_W + 1)
@@ -32,7 +33,7 @@ module shk_rep_walk
   // Last bit index of the current field, from the memory table.
   always_comb begin
     field_last = BIT_W'(3);
-    for (int m = 0; m < NUM_MEMS; m++) begin
+    for (int m = 0; m < MEMS; m++) begin
       if (mem_r == MEM_W'(m)) begin
         if (field_r == 3'd1 || field_r == 3'd2) begin
           field_last = BIT_W'(MEM_TABLE[m].row_bits - 1);
@@ -57,7 +58,7 @@ module shk_rep_walk
         bit_r <= '0;
         if (field_r == FIELD_IO1) begin
           field_r <= FIELD_ENABLES;
-          mem_r <= (mem_r == MEM_W'(NUM_MEMS - 1)) ? '0 : mem_r + 1'b1;
+          mem_r <= (mem_r == MEM_W'(MEMS - 1)) ? '0 : mem_r + 1'b1;
         end else begin
           field_r <= field_r + 1'b1;
         end
@@ -70,11 +71,11 @@ module shk_rep_walk
   assign o_bit = bit_r;
   assign o_mem_first = (field_r == FIELD_ENABLES) && (bit_r == '0);
   assign o_mem_last = (field_r == FIELD_IO1) && field_end;
-  assign o_chain_last = o_mem_last && (mem_r == MEM_W'(NUM_MEMS - 1));
+  assign o_chain_last = o_mem_last && (mem_r == MEM_W'(MEMS - 1));
 
   // ASSERTIONS
   a_mem_in_range : assert property (@(posedge clk) disable iff (!i_rst_n)
-    mem_r < MEM_W'(NUM_MEMS));
+    mem_r < MEM_W'(MEMS));
   a_field_in_range : assert property (@(posedge clk) disable iff (!i_rst_n)
     field_r <= FIELD_IO1);
 
