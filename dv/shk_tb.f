@@ -6,3 +6,5 @@ tb/otp_model.sv
 tb/axi_mem_model.sv
 tb/shk_tb.sv
 checkers/node_order_check.sv
+checkers/rep_parse_check.sv
+checkers/rep_chain_check.sv
