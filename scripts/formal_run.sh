@@ -15,6 +15,7 @@ proofs=(
   "node depth 24"
   "node_cover depth 24"
   "rep_parse depth 15"
+  "rep_chain unbounded"
   "hold unbounded"
   "hold_cover depth 26"
   "mutant_m002 unbounded"
