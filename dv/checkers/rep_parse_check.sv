@@ -169,14 +169,17 @@ module rep_parse_check
            $sampled(o_write_mem), $sampled(o_write_pos), $sampled(found.mem),
            $sampled(found.start));
 
+  // The error and the list end are compared when either side changes, so a divergence is
+  // reported once rather than in every later cycle.
   a_parse_error : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_error == state_r.failed)
+    $changed({o_error, state_r.failed}) |-> o_error == state_r.failed)
   else
     $error("fuse parser: error %0b where the decoder has %0b", $sampled(o_error),
            $sampled(state_r.failed));
 
   a_parse_used : assert property (@(posedge clk) disable iff (!i_rst_n)
-    state_r.stopped |-> o_used == state_r.used)
+    $changed({o_used, state_r.stopped, state_r.used}) && state_r.stopped |->
+    o_used == state_r.used)
   else
     $error("fuse parser: list ends at %0d where the decoder has %0d", $sampled(o_used),
            $sampled(state_r.used));
