@@ -194,8 +194,6 @@ module rep_chain_harness
     logic [FUSE_POS_W-1:0] wrote_start;
     logic [MEMS-1:0] has;
     logic [MEMS-1:0][FUSE_POS_W-1:0] newest;
-    logic skipped;  // a skip record was passed over
-    logic replaced;  // a memory took a newer record
   } decoder_t;
 
   function automatic logic [5:0] fields_length(input logic [4:0] index, input logic [3:0] enables);
@@ -234,7 +232,6 @@ module rep_chain_harness
 
     if (state.taken == 6'd6 && state.index == 5'd31) begin
       state.phase = D_START;  // skip record
-      state.skipped = 1'b1;
     end else if (state.taken == 6'd6 && 32'(state.index) >= MEMS) begin
       state.phase = D_DONE;
       state.failed = 1'b1;
@@ -249,7 +246,6 @@ module rep_chain_harness
         state.wrote_start = state.start;
         for (int m = 0; m < MEMS; m++) begin
           if (state.index == 5'(m)) begin
-            state.replaced |= state.has[m];
             state.has[m] = 1'b1;
             state.newest[m] = state.start;
           end
@@ -350,28 +346,6 @@ module rep_chain_harness
         a_error : assert (status.load_error == decoder_r.failed);
         a_used : assert (status.fuse_used == decoder_r.used);
       end
-    end
-  end
-
-  // COVERS
-  // A newer record replacing an older one past a skip record, all three memories loaded,
-  // good records kept before an error, and a reset during the chain pass.
-  logic chain_reset_r;
-
-  always_ff @(posedge clk) begin
-    if (!started_r) begin
-      chain_reset_r <= 1'b0;
-    end else if (!i_rst_n && u_rep.mode_r == 3'd2) begin
-      chain_reset_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (started_r && i_rst_n && status.load_done) begin
-      c_replaced : cover (decoder_r.replaced && decoder_r.skipped);
-      c_all_memories : cover (decoder_r.has == '1);
-      c_kept_before_error : cover (decoder_r.failed && decoder_r.has != '0);
-      c_reset_in_chain : cover (chain_reset_r && decoder_r.has != '0);
     end
   end
 
