@@ -198,4 +198,81 @@ module rep_parse_harness
     end
   end
 
+  // INVARIANTS
+  // These tie the parser's state to the decoder's in every cycle, so the proof closes by
+  // induction. Index and enables shift into the parser from the top, and its CRC has also
+  // taken the CRC bits received so far.
+  localparam logic [2:0] PARSE_START = 3'd0;
+  localparam logic [2:0] PARSE_INDEX = 3'd1;
+  localparam logic [2:0] PARSE_ENABLES = 3'd2;
+  localparam logic [2:0] PARSE_BODY = 3'd3;
+  localparam logic [2:0] PARSE_END = 3'd4;
+  localparam logic [2:0] PARSE_ERROR = 3'd5;
+
+  function automatic logic [7:0] crc_feed(input logic [7:0] crc, input logic [7:0] received,
+                                          input logic [5:0] count);
+    logic feedback;
+    for (int k = 7; k >= 0; k--) begin
+      if (k < int'(count)) begin
+        feedback = crc[7] ^ received[k];
+        crc = {crc[6:0], 1'b0} ^ (feedback ? 8'h07 : 8'h00);
+      end
+    end
+    return crc;
+  endfunction
+
+  logic parse_ok;
+  logic [2:0] parse_state;
+  logic [5:0] parse_count;
+  logic [MEM_W-1:0] parse_index;
+  logic [3:0] parse_enables;
+  logic [5:0] taken;
+  logic [5:0] crc_start;  // record bit where the CRC field starts
+
+  assign parse_state = u_parse.state_r;
+  assign parse_count = u_parse.count_r;
+  assign parse_index = u_parse.index_r;
+  assign parse_enables = u_parse.enables_r;
+  assign taken = decoder_r.bit_count;
+  assign crc_start = decoder_r.length - 6'd8;
+
+  always_comb begin
+    parse_ok = !pos_r[0] && (finished_r ? decoder_r.stopped : 1'b1);
+    if (decoder_r.stopped) begin
+      parse_ok &= parse_state == (decoder_r.failed ? PARSE_ERROR : PARSE_END) &&
+          used == decoder_r.used;
+    end else if (!decoder_r.in_record) begin
+      parse_ok &= parse_state == PARSE_START && !decoder_r.failed;
+    end else begin
+      parse_ok &= u_parse.start_r == decoder_r.start && !decoder_r.failed && taken >= 6'd1 &&
+          decoder_r.start + FUSE_POS_W'(taken) == pos_r;
+      if (taken <= 6'd5) begin
+        parse_ok &= parse_state == PARSE_INDEX && parse_count == 6'd5 - taken &&
+            u_parse.crc_r == decoder_r.crc && decoder_r.length == 6'd63;
+        for (int i = 0; i < MEM_W; i++) begin
+          if (i < int'(taken) - 1) parse_ok &= parse_index[6-int'(taken)+i] == decoder_r.index[i];
+        end
+      end else if (taken <= 6'd9) begin
+        parse_ok &= parse_state == PARSE_ENABLES && parse_count == 6'd9 - taken &&
+            u_parse.crc_r == decoder_r.crc && parse_index == decoder_r.index &&
+            32'(decoder_r.index) < NUM_MEMS && decoder_r.length == 6'd63;
+        for (int i = 0; i < 4; i++) begin
+          if (i < int'(taken) - 6) parse_ok &= parse_enables[10-int'(taken)+i] == decoder_r.enables[i];
+        end
+      end else begin
+        parse_ok &= parse_state == PARSE_BODY && parse_count == taken - 6'd10 &&
+            parse_index == decoder_r.index && parse_enables == decoder_r.enables &&
+            32'(decoder_r.index) < NUM_MEMS &&
+            decoder_r.length == record_length(decoder_r.index, decoder_r.enables) &&
+            taken < decoder_r.length &&
+            u_parse.crc_r == crc_feed(decoder_r.crc, decoder_r.received,
+                                      (taken > crc_start) ? taken - crc_start : 6'd0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (started_r) a_parser : assert (parse_ok);
+  end
+
 endmodule

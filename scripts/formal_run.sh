@@ -14,7 +14,7 @@ proofs=(
   "bira_engine unbounded"
   "node depth 24"
   "node_cover depth 24"
-  "rep_parse depth 15"
+  "rep_parse unbounded"
   "rep_chain unbounded"
   "hold unbounded"
   "hold_cover depth 26"
