@@ -202,6 +202,7 @@ module shk_tb
   `include "bira_tests.svh"
   `include "fuse_tests.svh"
   `include "ist_tests.svh"
+  `include "gate_tests.svh"
 
   initial begin : main
     string name;
@@ -221,6 +222,7 @@ module shk_tb
     if (!found) run_bira_test(name, found);
     if (!found) run_fuse_test(name, found);
     if (!found) run_ist_test(name, found);
+    if (!found) run_gate_test(name, found);
     if (!found) tb_error($sformatf("unknown test '%s'", name));
 
     tb_finish();
