@@ -154,9 +154,45 @@ def testbench_list(top):
     return os.path.join(ROOT, "dv", f"{top}.f")
 
 
-def sources(rtl_dir, top):
-    files = ["-F", os.path.join(rtl_dir, "shk.f"), "-F", testbench_list(top)]
+def sources(args, top):
+    if args.gate:
+        return ["-F", args.gate, "-F", gate_testbench_path(args.out, top)]
+    files = ["-F", os.path.join(args.rtl, "shk.f"), "-F", testbench_list(top)]
     return files
+
+
+# NETLIST RUNS
+# A netlist run takes a file list of the netlist and its cell models in place of
+# the RTL. The checkers bind to RTL internals, so the testbench list is copied
+# without them, and GATE_NETLIST is defined for testbench code that reaches into
+# the design.
+GATE_DEFINE = "+define+GATE_NETLIST"
+
+
+def gate_testbench_path(out, top):
+    return os.path.join(out, "_build", f"{top}.gate.f")
+
+
+def write_gate_testbench_list(out, top):
+    source = testbench_list(top)
+    folder = os.path.dirname(source)
+    target = gate_testbench_path(out, top)
+    lines = []
+    with open(source) as handle:
+        for raw in handle:
+            line = raw.strip()
+            if not line or line.startswith(("#", "//")) or "checkers/" in line:
+                continue
+            if line.startswith("+incdir+"):
+                line = "+incdir+" + os.path.join(folder, line[len("+incdir+"):])
+            elif line.startswith(("-F ", "-f ")):
+                line = line[:3] + os.path.join(folder, line[3:].strip())
+            elif not line.startswith(("-", "+")):
+                line = os.path.join(folder, line)
+            lines.append(line)
+    os.makedirs(os.path.dirname(target), exist_ok=True)
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
 
 
 def with_top(command, top):
@@ -242,9 +278,9 @@ def build_one(build, args, check_command, model_archive):
                    # The testbench's C++ is large, and optimizing it costs more build time
                    # than the short tests win back.
                    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
-        command += sources(args.rtl, build.top) + model_archive + list(build.options)
+        command += sources(args, build.top) + model_archive + list(build.options)
     else:
-        command = (with_top(check_command, build.top) + sources(args.rtl, build.top)
+        command = (with_top(check_command, build.top) + sources(args, build.top)
                    + model_files() + list(build.options))
     code = run_logged(command, log, build.folder, BUILD_TIMEOUT)
     build.ok = code == 0
@@ -289,7 +325,7 @@ def do_run(test, build, args, run_command, random_init):
     else:
         command = [word.replace("{seed}", str(test.seed))
                    for word in with_top(run_command, build.top)]
-        command += sources(args.rtl, build.top) + model_files() + list(build.options) + plusargs
+        command += sources(args, build.top) + model_files() + list(build.options) + plusargs
         if test.random_init:
             command += [word.replace("{seed}", str(test.seed)) for word in random_init]
     start = time.monotonic()
@@ -326,9 +362,14 @@ def main():
                         help="builds at a time, to bound memory (default all at once)")
     parser.add_argument("--coverage", action="store_true",
                         help="run every test on Verilator with line, branch and user coverage")
+    parser.add_argument("--gate", help="file list of a netlist, run in place of the RTL")
     args = parser.parse_args()
     args.rtl = os.path.abspath(args.rtl)
     args.out = os.path.abspath(args.out)
+    if args.gate:
+        args.gate = os.path.abspath(args.gate)
+        if args.coverage:
+            sys.exit("run_tests: a netlist run counts no coverage")
 
     signal.signal(signal.SIGTERM, stop_all)
     signal.signal(signal.SIGINT, stop_all)
@@ -354,8 +395,19 @@ def main():
         tests = [test for test in tests if test.default_table == (args.table == "default")]
     if args.coverage:
         tests = coverage_tests(tests)
+    if args.gate:
+        for test in tests:
+            if test.simulator != simulator_name or test.top != TB_TOP or test.random_init:
+                errors.append(f"{test.source}: a netlist runs only the main testbench on "
+                              f"{simulator_name}, from unknown values")
+        tests = [test for test in tests if test.simulator == simulator_name
+                 and test.top == TB_TOP and not test.random_init]
+        for test in tests:
+            test.build_options.append(GATE_DEFINE)
 
     os.makedirs(args.out, exist_ok=True)
+    if args.gate:
+        write_gate_testbench_list(args.out, TB_TOP)
     taken = set()
     for test in tests:
         test.folder = os.path.join(args.out, folder_name(test, taken))
