@@ -12,6 +12,7 @@ PARAMS_compare_off := COMPARE_EN=0
 
 include tools/flow.mk
 include tools/pnr.mk
+include tools/gate.mk
 
 .PHONY: lint test test-default-table repair-rate coverage formal elab synth mutants mutants-draw clean FORCE
 
