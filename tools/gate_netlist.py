@@ -64,7 +64,7 @@ def main():
     lines += ["", "  initial begin"]
     for _, name, _ in parameters:
         lines += [f"    if ({name} != BUILT_{name}) begin",
-                  f'      $fatal(1, "the netlist was built with the default {name}");',
+                  f'      $fatal(1, "the netlist was built with the default {name}, not this one");',
                   "    end"]
     lines += ["  end", "", f"  {GATES} u_gates ("]
     lines += [f"      .{name}({name})," for name in rtl_ports[:-1]]
