@@ -40,7 +40,9 @@ tools=$(realpath "$(dirname "$0")")
 # folder, so it runs in the real output folder with the inputs in in/.
 mkdir -p "$out"
 out=$(realpath "$out")
-rm -rf "$out/in" "$out/synth" "$out"/eqcheck.work.* "$out"/{job.yaml,report.json,check.log,report.txt}
+rm -rf "$out/in" "$out/synth" "$out"/eqcheck.work.* \
+  "$out"/{job.yaml,layout_job.yaml,report.json,layout_report.json,check.log,layout_check.log} \
+  "$out"/{check.out,layout_check.out,report.txt}
 mkdir -p "$out/in"
 cd "$out"
 
@@ -64,10 +66,10 @@ if grep -qE '^(x|undriven|full_case|parallel_case) ' in/ref.findings; then
   golden_x=dont_care
 fi
 
-# HINTS
-# The synthesis script runs again with its inner stages written out. The
-# stages only guide the search, so a netlist from another run is still proved
-# in full, only more slowly.
+# SYNTHESIS
+# The synthesis script runs again with its inner stages written out as hints.
+# The stages do not change the netlist, so this run writes the netlist of make
+# synth, and the hints match it.
 units="tap cfg pipe node mbc col bira bira_engine rep ist regs"
 list_dir=$(dirname "$list")
 files=$(grep -vE '^\s*(#|//|$)' "$list" | sed "s|^|$list_dir/|")
@@ -84,50 +86,85 @@ if ! TMPDIR=/tmp gatesyn "$tools/equiv_stages.tcl" in/stages synth "$top" "$list
   echo "equiv: the synthesis for the hints failed (log in $out/synth/synth.log)"
   exit 1
 fi
-if cmp -s synth/"$top".v "$netlist"; then
-  hints_from="the same synthesis run as the netlist"
-else
-  hints_from="a synthesis of the same RTL, not the run that wrote the netlist"
-fi
 
-# JOB
-cp "$netlist" in/net.v
+# JOBS
+# The netlist of the synthesis run is proved against the RTL. A netlist from
+# the layout is then proved against that one register by register, which the
+# checker decides in seconds where a direct proof of the flat, buffered netlist
+# against the RTL found no answer within an hour.
+if cmp -s synth/"$top".v "$netlist"; then
+  layout=0
+else
+  layout=1
+fi
+cp synth/"$top".v in/net.v
 sed -e "s|@TOP@|$top|g" -e "s|@LIB@|$lib|g" -e "s|@GOLDEN_X@|$golden_x|g" \
   -e "s|@BUDGET@|$budget|g" -e "s|@THREADS@|$threads|g" "$tools/equiv_job.yaml" >job.yaml
+if [ "$layout" -eq 1 ]; then
+  cp "$netlist" in/layout.v
+  sed -e "s|@TOP@|$top|g" -e "s|@LIB@|$lib|g" -e "s|@BUDGET@|$budget|g" \
+    -e "s|@THREADS@|$threads|g" "$tools/equiv_netlist_job.yaml" >layout_job.yaml
+fi
 
-# CHECK
-start=$(date +%s)
-set +e
-eqcheck --config job.yaml >check.out 2>&1
-code=$?
-set -e
-seconds=$(($(date +%s) - start))
+verdict() {
+  case $1 in
+    0) echo "equivalent" ;;
+    1) echo "NOT equivalent" ;;
+    2) echo "no answer" ;;
+    3) echo "the netlist was refused" ;;
+    4) echo "the job, a library or the reference was refused" ;;
+    *) echo "the checker could not run" ;;
+  esac
+}
 
-case $code in
-  0) verdict="equivalent" ;;
-  1) verdict="NOT equivalent" ;;
-  2) verdict="no answer" ;;
-  3) verdict="the netlist was refused" ;;
-  4) verdict="the job, a library or the reference was refused" ;;
-  *) verdict="the checker could not run" ;;
-esac
+run_job() {
+  local job=$1 output=$2 start
+  start=$(date +%s)
+  set +e
+  eqcheck --config "$job" >"$output" 2>&1
+  code=$?
+  set -e
+  seconds=$(($(date +%s) - start))
+}
+
+# CHECKS
+run_job job.yaml check.out
+rtl_code=$code
+rtl_result="$(verdict $code) (exit $code) after $seconds s of $budget"
+layout_code=0
+layout_result="not run, the netlist is that of the synthesis run"
+if [ "$layout" -eq 1 ]; then
+  if [ "$rtl_code" -eq 0 ]; then
+    run_job layout_job.yaml layout_check.out
+    layout_code=$code
+    layout_result="$(verdict $code) (exit $code) after $seconds s of $budget"
+  else
+    layout_code=1
+    layout_result="not run, the synthesized netlist was not proved"
+  fi
+fi
+
 {
-  echo "netlist        $netlist"
-  echo "reference      $list, top $top"
-  echo "hints          from $hints_from"
-  echo "x of the RTL   $golden_x"
-  echo "result         $verdict (exit $code) after $seconds s of $budget"
+  echo "netlist              $netlist"
+  echo "reference            $list, top $top"
+  echo "x of the RTL         $golden_x"
+  echo "synthesis to RTL     $rtl_result"
+  echo "netlist to synthesis $layout_result"
   echo
   echo "x in the reference, free under dont_care:"
   grep -E '^(x|undriven|full_case|parallel_case) ' in/ref.findings | sed 's/^/  /' || echo "  none"
   echo "latches in the reference:"
   grep -E '^latch ' in/ref.findings | sed 's/^/  /' || echo "  none"
   echo
-  echo "checker output:"
+  echo "synthesis to RTL:"
   grep -vE 'search is at work' check.out | sed 's/^/  /'
+  if [ -f layout_check.out ]; then
+    echo "netlist to synthesis:"
+    grep -vE 'search is at work' layout_check.out | sed 's/^/  /'
+  fi
 } >report.txt
 cat report.txt
-if [ "$code" -ne 0 ]; then
-  echo "equiv: FAILED, $verdict (report in $out/report.txt)"
+if [ "$rtl_code" -ne 0 ] || [ "$layout_code" -ne 0 ]; then
+  echo "equiv: FAILED (report in $out/report.txt)"
   exit 1
 fi
