@@ -8,3 +8,4 @@ tb/shk_tb.sv
 checkers/node_order_check.sv
 checkers/rep_parse_check.sv
 checkers/rep_chain_check.sv
+checkers/hold_check.sv

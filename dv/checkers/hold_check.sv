@@ -1,0 +1,347 @@
+// Fault records of every controller against the failing reads of its collars, through the hold.
+`timescale 1ns / 1ps
+
+module shk_hold_check
+  import shk_pkg::*;
+#(
+    parameter int unsigned FIFO_DEPTH = 8,
+    parameter mem_table_t  MEM_TABLE  = MEM_TABLE_DEFAULT
+) (
+    input logic clk,
+    input logic i_rst_n,
+    input mem_op_t [NUM_CTRLS-1:0] mem_op,
+    input logic [NUM_CTRLS-1:0] mem_hold,
+    input logic [NUM_CTRLS-1:0] ctrl_busy,
+    input logic [NUM_MEMS-1:0] col_enable,
+    input logic [NUM_MEMS-1:0][GROUP_W-1:0] col_group,
+    input logic [NUM_MEMS-1:0] o_mem_ready,
+    input logic [NUM_MEMS-1:0] o_mem_ce,
+    input logic [NUM_MEMS-1:0] o_mem_we,
+    input logic [NUM_MEMS-1:0][MEM_ADDR_W-1:0] o_mem_addr,
+    input logic [NUM_MEMS-1:0][MEM_DATA_W-1:0] i_mem_rdata,
+    input record_t [NUM_CTRLS-1:0] record,
+    input logic [NUM_CTRLS-1:0] record_valid,
+    input record_t [NUM_CTRLS-1:0] log_head,
+    input logic [NUM_CTRLS-1:0] log_head_valid
+);
+
+  // A collar has at most three failing reads without a record in the FIFO: in its record
+  // register, on the held macro output and in the arbiter. The queue is deeper, so that a
+  // lost read shows up as a wrong record rather than as an overflow.
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned STORE_DEPTH = FIFO_DEPTH + 1;
+  localparam int unsigned STORE_W = $clog2(STORE_DEPTH + 1);
+  localparam int unsigned COL_LATENCY2 = 4;  // field of the collar configuration segment
+
+  function automatic fault_t encode(input logic [ROW_W-1:0] row, input logic [MEM_DATA_W-1:0] bits);
+    int unsigned ones;
+    encode = '0;
+    encode.row = row;
+    ones = 0;
+    for (int b = MEM_DATA_W - 1; b >= 0; b--) begin
+      if (bits[b]) encode.first_io = IO_W'(b);
+    end
+    for (int b = 0; b < MEM_DATA_W; b++) begin
+      if (bits[b]) begin
+        encode.last_io = IO_W'(b);
+        ones++;
+      end
+    end
+    encode.more = ones > 2;
+  endfunction
+
+  function automatic string text(input record_t value);
+    return $sformatf(
+        "slot %0d row %0d I/O %0d to %0d more %0d",
+        value.slot,
+        value.fault.row,
+        value.fault.first_io,
+        value.fault.last_io,
+        value.fault.more
+    );
+  endfunction
+
+  for (genvar c = 0; c < NUM_CTRLS; c++) begin : g_ctrl_check
+    logic written_r;  // the record on the FIFO input is written in this cycle
+    logic busy_r;
+    logic ended;  // first cycle after the run
+    logic pop;
+    logic op_held;
+    logic [STORE_W-1:0] stored_r;
+    record_t store_r[STORE_DEPTH];
+    logic [MEMS_PER_CTRL-1:0] pending;
+
+    // FIFO MODEL
+    // Records leave the FIFO in the order they entered it.
+    assign pop   = g_ctrl[c].u_bira.u_fifo.i_pop && log_head_valid[c];
+    assign ended = busy_r && !ctrl_busy[c];
+
+    always_ff @(posedge clk) begin
+      if (!i_rst_n) begin
+        written_r <= 1'b0;
+        busy_r <= 1'b0;
+        stored_r <= '0;
+      end else begin
+        written_r <= record_valid[c];
+        busy_r <= ctrl_busy[c];
+        stored_r <= stored_r + STORE_W'(written_r) - STORE_W'(pop);
+      end
+      if (i_rst_n && (written_r || pop)) begin
+        for (int e = 0; e < STORE_DEPTH; e++) begin
+          if (pop) store_r[e] <= (e + 1 < STORE_DEPTH) ? store_r[e+1] : '0;
+          if (written_r && e == int'(stored_r) - int'(pop)) store_r[e] <= record[c];
+        end
+      end
+    end
+
+    // FAILING READS OF EACH COLLAR
+    for (genvar j = 0; j < MEMS_PER_CTRL; j++) begin : g_col_check
+      localparam int unsigned M = c * MEMS_PER_CTRL + j;
+      localparam int unsigned ROW_BITS = int'(MEM_TABLE[M].row_bits);
+      localparam int unsigned COL_BITS = int'(MEM_TABLE[M].col_bits);
+      localparam int unsigned WIDTH = int'(MEM_TABLE[M].width);
+      localparam int unsigned MUX = 1 << COL_BITS;
+      localparam bit LATENCY2_EN = int'(MEM_TABLE[M].max_read_latency) >= 2;
+      localparam logic [MEM_DATA_W-1:0] WIDTH_MASK = MEM_DATA_W'((65'(1) << WIDTH) - 1);
+
+      logic latency2;
+      logic participates;
+      logic test_access;
+      logic read;
+      logic [ROW_W-1:0] read_row;
+      logic [MEM_DATA_W-1:0] read_word;
+      logic inside_r;  // read in the macro, data in the next cycle
+      logic [ROW_W-1:0] inside_row_r;
+      logic [MEM_DATA_W-1:0] inside_word_r;
+      logic due_r;  // read data on the macro output in this cycle
+      logic [ROW_W-1:0] due_row_r;
+      logic [MEM_DATA_W-1:0] due_word_r;
+      logic [MEM_DATA_W-1:0] fail_bits;
+      logic failing;
+      logic recorded;
+      logic enqueue;
+      logic dequeue;
+      logic [QUEUE_W-1:0] queued_r;
+      logic [ROW_W-1:0] queue_row_r[QUEUE_DEPTH];
+      logic [MEM_DATA_W-1:0] queue_bits_r[QUEUE_DEPTH];
+      fault_t expected;
+
+      assign latency2 = LATENCY2_EN && g_ctrl[c].g_col[j].u_col.u_cfg_seg.o_value[COL_LATENCY2];
+
+      // EXPECTED ACCESS
+      assign participates = mem_op[c].valid && mem_op[c].busy && col_enable[M] &&
+          mem_op[c].group == col_group[M] && (int'(mem_op[c].addr) >> (ROW_BITS + COL_BITS)) == 0;
+      assign test_access = o_mem_ce[M] && !o_mem_ready[M];
+      assign read = test_access && !o_mem_we[M];
+
+      // EXPECTED DATA
+      // Bit b at row r and column k lies in physical column p = b * mux + k. Checkerboard is
+      // (r + p) % 2, row stripe r % 2 and column stripe p % 2, inverted by the polarity.
+      always_comb begin
+        int unsigned row;
+        int unsigned column;
+        int unsigned physical;
+        logic value;
+        row = (int'(o_mem_addr[M]) >> COL_BITS) % (1 << ROW_BITS);
+        column = int'(o_mem_addr[M]) % MUX;
+        read_row = ROW_W'(row);
+        read_word = '0;
+        if (read) begin
+          for (int unsigned b = 0; b < WIDTH; b++) begin
+            physical = b * MUX + column;
+            unique case (mem_op[c].background)
+              BG_CHECKER: value = 1'((row + physical) % 2);
+              BG_ROW_STRIPE: value = 1'(row % 2);
+              BG_COL_STRIPE: value = 1'(physical % 2);
+              default: value = 1'b0;
+            endcase
+            read_word[b] = value ^ mem_op[c].polarity;
+          end
+        end
+      end
+
+      // MACRO OUTPUT
+      // Data of a read in cycle t is compared in cycle t + L, whatever the hold does.
+      always_ff @(posedge clk) begin
+        if (!i_rst_n) begin
+          inside_r <= 1'b0;
+          due_r <= 1'b0;
+        end else begin
+          inside_r <= read && latency2;
+          due_r <= (read && !latency2) || inside_r;
+        end
+        if (read) begin
+          inside_row_r  <= read_row;
+          inside_word_r <= read_word;
+        end
+        if (read && !latency2) begin
+          due_row_r  <= read_row;
+          due_word_r <= read_word;
+        end else if (inside_r) begin
+          due_row_r  <= inside_row_r;
+          due_word_r <= inside_word_r;
+        end
+      end
+
+      assign fail_bits = (i_mem_rdata[M] ^ due_word_r) & WIDTH_MASK;
+      assign failing = due_r && fail_bits != '0;
+
+      // OUTSTANDING FAILING READS
+      assign recorded = written_r && record[c].slot == SLOT_W'(j);
+      assign pending[j] = queued_r != '0 || due_r || inside_r;
+      assign expected = encode(queue_row_r[0], queue_bits_r[0]);
+      assign enqueue = failing && queued_r != QUEUE_W'(QUEUE_DEPTH);
+      assign dequeue = recorded && queued_r != '0;
+
+      always_ff @(posedge clk) begin
+        if (!i_rst_n) begin
+          queued_r <= '0;
+        end else begin
+          queued_r <= queued_r + QUEUE_W'(enqueue) - QUEUE_W'(dequeue);
+        end
+        if (i_rst_n && (enqueue || dequeue)) begin
+          for (int e = 0; e < QUEUE_DEPTH; e++) begin
+            if (dequeue) begin
+              queue_row_r[e]  <= (e + 1 < QUEUE_DEPTH) ? queue_row_r[e+1] : '0;
+              queue_bits_r[e] <= (e + 1 < QUEUE_DEPTH) ? queue_bits_r[e+1] : '0;
+            end
+            if (enqueue && e == int'(queued_r) - int'(dequeue)) begin
+              queue_row_r[e]  <= due_row_r;
+              queue_bits_r[e] <= fail_bits;
+            end
+          end
+        end
+      end
+
+      // ASSERTIONS
+      a_access_once :
+      assert property (@(posedge clk) disable iff (!i_rst_n)
+        test_access == (participates && !mem_hold[c]))
+      else $error("memory %0d: test access does not follow the operation and the hold", M);
+
+      a_access_operation :
+      assert property (@(posedge clk) disable iff (!i_rst_n)
+        test_access |-> o_mem_addr[M] == mem_op[c].addr && o_mem_we[M] == mem_op[c].write)
+      else $error("memory %0d: test access differs from the operation on the bus", M);
+
+      a_record_has_read :
+      assert property (@(posedge clk) disable iff (!i_rst_n) recorded |-> queued_r != '0)
+      else
+        $error(
+            "memory %0d: record %s enters FIFO %0d without a failing read",
+            M,
+            text(
+                $sampled(record[c])
+            ),
+            c
+        );
+
+      a_record_fields :
+      assert property (@(posedge clk) disable iff (!i_rst_n)
+        recorded && queued_r != '0 |-> record[c].fault == expected)
+      else
+        $error(
+            "memory %0d: record %s enters FIFO %0d, oldest failing read gives %s",
+            M,
+            text(
+                $sampled(record[c])
+            ),
+            c,
+            text(
+                '{slot: SLOT_W'(j), fault: $sampled(expected)}
+            )
+        );
+
+      a_reads_held :
+      assert property (@(posedge clk) disable iff (!i_rst_n)
+        int'(queued_r) + int'(failing) <= QUEUE_DEPTH)
+      else $error("memory %0d: more than %0d failing reads without a record", M, QUEUE_DEPTH);
+
+      a_none_lost :
+      assert property (@(posedge clk) disable iff (!i_rst_n) ended |-> !pending[j])
+      else
+        $error(
+            "memory %0d: %0d failing reads without a record when controller %0d ended",
+            M,
+            $sampled(
+                int'(queued_r) + int'(due_r) + int'(inside_r)
+            ),
+            c
+        );
+    end
+
+    // RECORDS IN THE FIFO
+    a_fifo_room :
+    assert property (@(posedge clk) disable iff (!i_rst_n)
+      written_r |-> int'(stored_r) < FIFO_DEPTH)
+    else $error("FIFO %0d: a record enters while %0d are held", c, $sampled(stored_r));
+
+    a_pop_held :
+    assert property (@(posedge clk) disable iff (!i_rst_n) pop |-> stored_r != '0)
+    else $error("FIFO %0d: head %s removed while empty", c, text($sampled(log_head[c])));
+
+    a_head_order :
+    assert property (@(posedge clk) disable iff (!i_rst_n)
+      pop && stored_r != '0 |-> log_head[c] == store_r[0])
+    else
+      $error(
+          "FIFO %0d: head %s removed, expected %s",
+          c,
+          text(
+              $sampled(log_head[c])
+          ),
+          text(
+              $sampled(store_r[0])
+          )
+      );
+
+    a_head_held :
+    assert property (@(posedge clk) disable iff (!i_rst_n) log_head_valid[c] |-> stored_r != '0)
+    else $error("FIFO %0d: head %s shown while empty", c, text($sampled(log_head[c])));
+
+    a_head_shown :
+    assert property (@(posedge clk) disable iff (!i_rst_n)
+      (stored_r != '0 && !pop) [*3] |-> log_head_valid[c])
+    else $error("FIFO %0d: %0d records held but no head shown", c, $sampled(stored_r));
+
+    // HOLD
+    assign op_held = mem_hold[c] && mem_op[c].valid;
+
+    a_hold_repeats :
+    assert property (@(posedge clk) disable iff (!i_rst_n) op_held |=> $stable(mem_op[c]))
+    else $error("controller %0d: operation changed during a hold", c);
+
+    a_idle_no_record :
+    assert property (@(posedge clk) disable iff (!i_rst_n)
+      !ctrl_busy[c] |-> !record_valid[c] && !written_r)
+    else $error("controller %0d: record in flight after the run ended", c);
+
+    c_full_hold :
+    cover property (@(posedge clk) disable iff (!i_rst_n)
+      mem_hold[c] && int'(stored_r) + int'(written_r) == FIFO_DEPTH);
+  end
+
+endmodule
+
+bind shk_top shk_hold_check #(
+    .FIFO_DEPTH(FIFO_DEPTH),
+    .MEM_TABLE (MEM_TABLE)
+) u_hold_check (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .mem_op(mem_op),
+    .mem_hold(mem_hold),
+    .ctrl_busy(ctrl_busy),
+    .col_enable(col_enable),
+    .col_group(col_group),
+    .o_mem_ready(o_mem_ready),
+    .o_mem_ce(o_mem_ce),
+    .o_mem_we(o_mem_we),
+    .o_mem_addr(o_mem_addr),
+    .i_mem_rdata(i_mem_rdata),
+    .record(record),
+    .record_valid(record_valid),
+    .log_head(log_head),
+    .log_head_valid(log_head_valid)
+);
