@@ -51,6 +51,17 @@ module shk_hold_check
     encode.more = ones > 2;
   endfunction
 
+  // Parity of the physical column of every bit, per column of the word
+  localparam int unsigned COLUMNS = 1 << COL_W;
+
+  function automatic logic [COLUMNS-1:0][MEM_DATA_W-1:0] odd_columns(input int unsigned mux,
+                                                                     input int unsigned width);
+    odd_columns = '0;
+    for (int unsigned k = 0; k < mux; k++) begin
+      for (int unsigned b = 0; b < width; b++) odd_columns[k][b] = 1'((b * mux + k) % 2);
+    end
+  endfunction
+
   function automatic string text(input record_t value);
     return $sformatf(
         "slot %0d row %0d I/O %0d to %0d more %0d",
@@ -70,12 +81,22 @@ module shk_hold_check
     logic op_held;
     logic [STORE_W-1:0] stored_r;
     record_t store_r[STORE_DEPTH];
+    logic [MEMS_PER_CTRL-1:0] access;
+    logic [MEMS_PER_CTRL-1:0] participates;
+    logic [MEMS_PER_CTRL-1:0] access_differs;
+    logic [MEMS_PER_CTRL-1:0] queued;
+    logic [MEMS_PER_CTRL-1:0] overflow;
     logic [MEMS_PER_CTRL-1:0] pending;
+    fault_t [MEMS_PER_CTRL-1:0] expected;
+    logic [SLOT_W-1:0] slot;
+    int unsigned memory;  // of the record on the FIFO input
 
     // FIFO MODEL
     // Records leave the FIFO in the order they entered it.
-    assign pop   = g_ctrl[c].u_bira.u_fifo.i_pop && log_head_valid[c];
+    assign pop = g_ctrl[c].u_bira.u_fifo.i_pop && log_head_valid[c];
     assign ended = busy_r && !ctrl_busy[c];
+    assign slot = record[c].slot;
+    assign memory = c * MEMS_PER_CTRL + int'(slot);
 
     always_ff @(posedge clk) begin
       if (!i_rst_n) begin
@@ -106,7 +127,6 @@ module shk_hold_check
       localparam logic [MEM_DATA_W-1:0] WIDTH_MASK = MEM_DATA_W'((65'(1) << WIDTH) - 1);
 
       logic latency2;
-      logic participates;
       logic test_access;
       logic read;
       logic [ROW_W-1:0] read_row;
@@ -125,40 +145,37 @@ module shk_hold_check
       logic [QUEUE_W-1:0] queued_r;
       logic [ROW_W-1:0] queue_row_r[QUEUE_DEPTH];
       logic [MEM_DATA_W-1:0] queue_bits_r[QUEUE_DEPTH];
-      fault_t expected;
 
       assign latency2 = LATENCY2_EN && g_ctrl[c].g_col[j].u_col.u_cfg_seg.o_value[COL_LATENCY2];
 
       // EXPECTED ACCESS
-      assign participates = mem_op[c].valid && mem_op[c].busy && col_enable[M] &&
+      assign participates[j] = mem_op[c].valid && mem_op[c].busy && col_enable[M] &&
           mem_op[c].group == col_group[M] && (int'(mem_op[c].addr) >> (ROW_BITS + COL_BITS)) == 0;
       assign test_access = o_mem_ce[M] && !o_mem_ready[M];
       assign read = test_access && !o_mem_we[M];
+      assign access[j] = test_access;
+      assign access_differs[j] = test_access &&
+          (o_mem_addr[M] != mem_op[c].addr || o_mem_we[M] != mem_op[c].write);
 
       // EXPECTED DATA
       // Bit b at row r and column k lies in physical column p = b * mux + k. Checkerboard is
-      // (r + p) % 2, row stripe r % 2 and column stripe p % 2, inverted by the polarity.
+      // (r + p) % 2, row stripe r % 2 and column stripe p % 2, inverted by the polarity. The
+      // parity of p is tabled per column at elaboration, to keep a loop out of every read.
+      localparam logic [COLUMNS-1:0][MEM_DATA_W-1:0] ODD_COLUMNS = odd_columns(MUX, WIDTH);
+
       always_comb begin
-        int unsigned row;
-        int unsigned column;
-        int unsigned physical;
-        logic value;
-        row = (int'(o_mem_addr[M]) >> COL_BITS) % (1 << ROW_BITS);
-        column = int'(o_mem_addr[M]) % MUX;
-        read_row = ROW_W'(row);
-        read_word = '0;
-        if (read) begin
-          for (int unsigned b = 0; b < WIDTH; b++) begin
-            physical = b * MUX + column;
-            unique case (mem_op[c].background)
-              BG_CHECKER: value = 1'((row + physical) % 2);
-              BG_ROW_STRIPE: value = 1'(row % 2);
-              BG_COL_STRIPE: value = 1'(physical % 2);
-              default: value = 1'b0;
-            endcase
-            read_word[b] = value ^ mem_op[c].polarity;
-          end
-        end
+        logic [MEM_DATA_W-1:0] row_odd;
+        logic [MEM_DATA_W-1:0] column_odd;
+        read_row = ROW_W'((o_mem_addr[M] >> COL_BITS) & ((1 << ROW_BITS) - 1));
+        row_odd = {MEM_DATA_W{read_row[0]}};
+        column_odd = ODD_COLUMNS[o_mem_addr[M][COL_W-1:0]&COL_W'(MUX-1)];
+        unique case (mem_op[c].background)
+          BG_CHECKER: read_word = row_odd ^ column_odd;
+          BG_ROW_STRIPE: read_word = row_odd;
+          BG_COL_STRIPE: read_word = column_odd;
+          default: read_word = '0;
+        endcase
+        read_word = (read_word ^ {MEM_DATA_W{mem_op[c].polarity}}) & WIDTH_MASK;
       end
 
       // MACRO OUTPUT
@@ -188,9 +205,11 @@ module shk_hold_check
       assign failing = due_r && fail_bits != '0;
 
       // OUTSTANDING FAILING READS
-      assign recorded = written_r && record[c].slot == SLOT_W'(j);
+      assign recorded = written_r && slot == SLOT_W'(j);
+      assign queued[j] = queued_r != '0;
+      assign overflow[j] = int'(queued_r) + int'(failing) > QUEUE_DEPTH;
       assign pending[j] = queued_r != '0 || due_r || inside_r;
-      assign expected = encode(queue_row_r[0], queue_bits_r[0]);
+      assign expected[j] = encode(queue_row_r[0], queue_bits_r[0]);
       assign enqueue = failing && queued_r != QUEUE_W'(QUEUE_DEPTH);
       assign dequeue = recorded && queued_r != '0;
 
@@ -213,63 +232,91 @@ module shk_hold_check
           end
         end
       end
-
-      // ASSERTIONS
-      a_access_once :
-      assert property (@(posedge clk) disable iff (!i_rst_n)
-        test_access == (participates && !mem_hold[c]))
-      else $error("memory %0d: test access does not follow the operation and the hold", M);
-
-      a_access_operation :
-      assert property (@(posedge clk) disable iff (!i_rst_n)
-        test_access |-> o_mem_addr[M] == mem_op[c].addr && o_mem_we[M] == mem_op[c].write)
-      else $error("memory %0d: test access differs from the operation on the bus", M);
-
-      a_record_has_read :
-      assert property (@(posedge clk) disable iff (!i_rst_n) recorded |-> queued_r != '0)
-      else
-        $error(
-            "memory %0d: record %s enters FIFO %0d without a failing read",
-            M,
-            text(
-                $sampled(record[c])
-            ),
-            c
-        );
-
-      a_record_fields :
-      assert property (@(posedge clk) disable iff (!i_rst_n)
-        recorded && queued_r != '0 |-> record[c].fault == expected)
-      else
-        $error(
-            "memory %0d: record %s enters FIFO %0d, oldest failing read gives %s",
-            M,
-            text(
-                $sampled(record[c])
-            ),
-            c,
-            text(
-                '{slot: SLOT_W'(j), fault: $sampled(expected)}
-            )
-        );
-
-      a_reads_held :
-      assert property (@(posedge clk) disable iff (!i_rst_n)
-        int'(queued_r) + int'(failing) <= QUEUE_DEPTH)
-      else $error("memory %0d: more than %0d failing reads without a record", M, QUEUE_DEPTH);
-
-      a_none_lost :
-      assert property (@(posedge clk) disable iff (!i_rst_n) ended |-> !pending[j])
-      else
-        $error(
-            "memory %0d: %0d failing reads without a record when controller %0d ended",
-            M,
-            $sampled(
-                int'(queued_r) + int'(due_r) + int'(inside_r)
-            ),
-            c
-        );
     end
+
+    // ACCESSES AND RECORDS
+    // The checks of the eight collars are folded into one assertion each, to keep their cost
+    // in the simulator low.
+    a_access_once :
+    assert property (@(posedge clk) disable iff (!i_rst_n)
+      access == (participates & {MEMS_PER_CTRL{!mem_hold[c]}}))
+    else
+      $error(
+          "controller %0d: test accesses %b where the operation and hold give %b",
+          c,
+          $sampled(
+              access
+          ),
+          $sampled(
+              participates & {MEMS_PER_CTRL{!mem_hold[c]}}
+          )
+      );
+
+    a_access_operation :
+    assert property (@(posedge clk) disable iff (!i_rst_n) access_differs == '0)
+    else
+      $error(
+          "controller %0d: test access of slots %b differs from the operation",
+          c,
+          $sampled(
+              access_differs
+          )
+      );
+
+    a_record_has_read :
+    assert property (@(posedge clk) disable iff (!i_rst_n) written_r |-> queued[slot])
+    else
+      $error(
+          "memory %0d: record %s enters FIFO %0d without a failing read",
+          $sampled(
+              memory
+          ),
+          text(
+              $sampled(record[c])
+          ),
+          c
+      );
+
+    a_record_fields :
+    assert property (@(posedge clk) disable iff (!i_rst_n)
+      written_r && queued[slot] |-> record[c].fault == expected[slot])
+    else
+      $error(
+          "memory %0d: record %s enters FIFO %0d, oldest failing read gives %s",
+          $sampled(
+              memory
+          ),
+          text(
+              $sampled(record[c])
+          ),
+          c,
+          text(
+              '{slot: $sampled(slot), fault: $sampled(expected[slot])}
+          )
+      );
+
+    a_reads_held :
+    assert property (@(posedge clk) disable iff (!i_rst_n) overflow == '0)
+    else
+      $error(
+          "controller %0d: slots %b have more than %0d failing reads without a record",
+          c,
+          $sampled(
+              overflow
+          ),
+          QUEUE_DEPTH
+      );
+
+    a_none_lost :
+    assert property (@(posedge clk) disable iff (!i_rst_n) ended |-> pending == '0)
+    else
+      $error(
+          "controller %0d: slots %b have failing reads without a record when the run ended",
+          c,
+          $sampled(
+              pending
+          )
+      );
 
     // RECORDS IN THE FIFO
     a_fifo_room :
