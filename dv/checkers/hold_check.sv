@@ -371,6 +371,9 @@ module shk_hold_check
 
 endmodule
 
+// A controller's collars, arbiter output and FIFO meet only in a generate block of shk_top, which
+// cannot be a bind target. The checker therefore binds to shk_top, and reads the FIFO's pop port
+// and each collar's configuration segment by hierarchical name.
 bind shk_top shk_hold_check #(
     .FIFO_DEPTH(FIFO_DEPTH),
     .MEM_TABLE (MEM_TABLE)
