@@ -48,9 +48,69 @@ line is gone.
    "M025", "ist", "rtl/shk_ist.sv:433", "end else if (drain_r != '0) begin", "end else if (drain_r == '0) begin", "ist_play_stream", "killed"
    "M026", "ist", "rtl/shk_ist_fifo.sv:39", "assign o_head_valid = (count_r != '0) & ~fresh_r;", "assign o_head_valid = (count_r != '0) & fresh_r;", "ist_play_stream", "killed"
    "M027", "ist", "rtl/shk_ist_fetch.sv:89", "& (32'(window_r) + 32'(burst_words) <= WINDOW);", "| (32'(window_r) + 32'(burst_words) <= WINDOW);", "ist_play_stream", "killed"
-   "M028", "regs", "rtl/shk_regs.sv:286", "start_r <= 1'b0;", "start_r <= 1'b1;", "ist_regs", "killed"
-   "M030", "rep", "rtl/shk_rep_prog.sv:306", "if (ptr_r == FUSE_END) begin", "if (!(ptr_r == FUSE_END)) begin", "fuse_verify_program", "killed"
-   "M031", "rep", "rtl/shk_rep_prog.sv:160", "assign is_start = (encode_r == ENC_HEAD) & (count_r == '0);", "assign is_start = (encode_r == ENC_HEAD) | (count_r == '0);", "fuse_verify_program", "killed"
-   "M032", "rep", "rtl/shk_rep_prog.sv:163", "assign o_walk_step = go & (encode_r == ENC_BODY);", "assign o_walk_step = go | (encode_r == ENC_BODY);", "fuse_verify_program", "killed"
-   "M033", "rep", "rtl/shk_rep_parse.sv:152", "failed = 1'b1;", "failed = 1'b0;", "fuse_load_error", "killed"
+   "M028", "regs", "rtl/shk_regs.sv:287", "start_r <= 1'b0;", "start_r <= 1'b1;", "ist_regs", "killed"
+   "M030", "rep", "rtl/shk_rep_prog.sv:307", "if (ptr_r == FUSE_END) begin", "if (!(ptr_r == FUSE_END)) begin", "fuse_verify_program", "killed"
+   "M031", "rep", "rtl/shk_rep_prog.sv:161", "assign is_start = (encode_r == ENC_HEAD) & (count_r == '0);", "assign is_start = (encode_r == ENC_HEAD) | (count_r == '0);", "fuse_verify_program", "killed"
+   "M032", "rep", "rtl/shk_rep_prog.sv:164", "assign o_walk_step = go & (encode_r == ENC_BODY);", "assign o_walk_step = go | (encode_r == ENC_BODY);", "fuse_verify_program", "killed"
+   "M033", "rep", "rtl/shk_rep_parse.sv:155", "failed = 1'b1;", "failed = 1'b0;", "fuse_load_error", "killed"
    "M034", "bira_engine", "rtl/shk_bira_candidate.sv:80", "assign io_shortage = ((first_open | last_open) & (&i_value.io_en))", "assign io_shortage = ((first_open | last_open) | (&i_value.io_en))", "engine_random", "killed"
+
+Checkers on planted bugs
+------------------------
+
+The properties that ``make formal`` proves also run in simulation, in the
+checker modules under ``dv/checkers``. We showed each checker firing on
+deliberate test bugs planted by hand in copies of the RTL under ``build/``,
+one at a time, with the named test. These runs are not repeated by
+``make mutants``, and they are not rows of the table above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Planted bug
+     - Test
+     - First message
+   * - ``node_order_check``
+     - Channels 0 and 1 swapped in the node's scan-in register
+     - ``net_one_node`` (seeds 11 to 13, and 11 on Verilator)
+     - ``a_stimulus_in_order``: scan-in 1be1, expected 1be2
+   * - ``node_order_check``
+     - A slice at the end of the shift range not shifted (``<=`` made
+       ``<``)
+     - ``net_one_node``
+     - ``a_due_slice_shifted``: due slice not shifted
+   * - ``rep_parse_check``, ``rep_chain_check``
+     - CRC start value ``0xFE`` instead of ``0xFF``
+     - ``fuse_load_error`` (seed 3)
+     - fuse parser: record end 0 where the decoder has 1
+   * - ``rep_parse_check``, ``rep_chain_check``
+     - Parsing goes on after a record with a bad CRC
+     - ``fuse_load_error`` (seed 3)
+     - fuse parser: error 0 where the decoder has 1, and fuse load:
+       ``load_error`` 0 where the decoded fuse gives 1
+   * - ``rep_chain_check``
+     - Row fields one bit too long in the load's chain walk
+     - ``fuse_skip_override`` (seed 4)
+     - fuse load: shadow registers of some memories differ from the decoded
+       fuse (the parser checker stays silent)
+   * - ``hold_check``
+     - M018's change, the hold term of the collar
+     - ``mem_hold_lat2`` (seeds 7 and 107)
+     - ``a_record_fields``: a record enters the FIFO that is not the oldest
+       failing read of its memory
+   * - ``hold_check``
+     - The FIFO's room ignores the record in flight
+     - ``mem_hold_lat1``
+     - ``a_fifo_room``: a record enters while 8 are held
+   * - ``hold_check``
+     - A latency-1 collar compares a failing read twice
+     - ``mem_hold_lat1``
+     - ``a_record_has_read``: a record enters the FIFO without a failing read
+   * - ``hold_check``
+     - M020's change, ``inside_r`` reset to 1
+     - ``mem_reset_lat2`` (seeds 14 and 114)
+     - ``a_idle_no_record``: record in flight after the run ended
+
+The hold checker fired on all four of its bugs also with the RTL's own
+assertions removed from the copy.
