@@ -70,15 +70,8 @@ fi
 # The synthesis script runs again with its inner stages written out as hints.
 # The stages do not change the netlist, so this run writes the netlist of make
 # synth, and the hints match it.
-units="tap cfg pipe node mbc col bira bira_engine rep ist regs"
-list_dir=$(dirname "$list")
-files=$(grep -vE '^\s*(#|//|$)' "$list" | sed "s|^|$list_dir/|")
-keep=()
-for unit in $units; do
-  if grep -qE "^\s*shk_${unit}(\s|#|$)" $files; then
-    keep+=("shk_$unit")
-  fi
-done
+source "$tools/kept_units.sh"
+kept_units "$list"
 mkdir -p synth
 if ! TMPDIR=/tmp gatesyn "$tools/equiv_stages.tcl" in/stages synth "$top" "$list" "$lib" "$lef" \
   "$sdc" "$threads" "${keep[@]}" >synth/synth.log 2>&1; then

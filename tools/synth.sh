@@ -30,17 +30,8 @@ fi
 tools=$(dirname "$0")
 
 # KEPT UNITS
-# Each unit that the design instantiates is kept as its own module, so that its
-# cells can be counted. A unit that is not instantiated yet is reported as not built.
-units="tap cfg pipe node mbc col bira bira_engine rep ist regs"
-list_dir=$(dirname "$list")
-files=$(grep -vE '^\s*(#|//|$)' "$list" | sed "s|^|$list_dir/|")
-keep=()
-for unit in $units; do
-  if grep -qE "^\s*shk_${unit}(\s|#|$)" $files; then
-    keep+=("shk_$unit")
-  fi
-done
+source "$tools/kept_units.sh"
+kept_units "$list"
 
 # SYNTHESIS
 # The reports of an earlier run must not stand in for those of this one.
