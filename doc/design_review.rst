@@ -49,8 +49,9 @@ First review
        and the macro keeps the data. Latency-2 collars have one record
        register and hold while an access is inside the macro and the
        register is occupied and not taken, or loading.
-     - ``mem_hold_lat1``, ``mem_hold_lat2``, and the unbounded hold proof of
-       ``make formal`` (three collars at read latency 1 and 2, FIFO depth 2)
+     - ``mem_hold_lat1``, ``mem_hold_lat2`` with the ``hold_check`` checker,
+       and the unbounded hold proof of ``make formal`` (three collars at read
+       latency 1 and 2, FIFO depth 2)
    * - F4
      - high
      - A repair installed by Apply lost its changed flag in a verify run, so
@@ -105,8 +106,10 @@ First review
        and the state select.
      - The estimate is 6,000 cells, and the state may live in a register
        file behind the RAM wrapper.
-     - ``make synth`` reports the engine on its own row: 12,244 cells, over
-       the estimate (listed in the README)
+     - ``make synth`` reports the engine on its own row. The candidate store
+       is now read in the update stage, with no forwarding register and no
+       copy of the shadow values, which took each engine from 12,244 to
+       10,214 cells, still over the estimate (listed in the README)
    * - F10
      - medium
      - A sequencer SCAN right after PLAY captured node status while the last
@@ -215,4 +218,51 @@ Found in verification
      - The load reads only words it still needs, and an assertion checks that
        the OTP port is idle when the load ends.
      - ``fuse_load_resets``, ``fuse_load_timing`` with the assertion on
+   * - V3
+     - high
+     - A gap on the bus between the two words that carry a compare-off
+       node's expected positions moved the earlier word past the insertion
+       point, so the returned stream carried a mix of responses and the
+       tester's own bits with nothing to mark it.
+     - The node returns that slice unchanged and sets the sticky ``split``
+       status bit, which the node status segment and ``NODE_STATUS`` report.
+       Gaps elsewhere leave the returned data as without them.
+     - ``net_compare_split`` (a gap at every word of a crossing field, one
+       and two compare-off nodes, compare on, ``COMPARE_EN`` = 0), the node
+       proof with its cover run
 
+Analysis storage change
+-----------------------
+
+The analysis engine was changed to read its candidate store in the update
+stage and to take each slot's starting value from the collars' shadow
+registers instead of a copy of its own. We worked the cases in which the
+shadow registers can change while an analysis still needs them through the
+changed plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 32 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+   * - A1
+     - high
+     - With the engine reading the live shadow registers, a TAP scan that
+       opened the chain SIB after a March ended but before its last record
+       was processed would shift new values under the engine, so later
+       records of that test would see the wrong replaced lines. The
+       controller stays busy until its records are in the engine, so the
+       window is closed in this design, but no rule kept it closed.
+     - The chain SIB is locked while any controller's ``analysis_busy`` is
+       1, and the specification's lock and contention rules say so.
+     - ``bira_chain_lock``, the engine's ``a_shadow_held`` assertion
+   * - A2
+     - high
+     - Program rotates the whole repair chain. Requested in the same window,
+       it would move every shadow value under the engine.
+     - Program is refused with error 5 while any ``analysis_busy`` is 1.
+     - ``fuse_analysis_busy``

@@ -33,7 +33,8 @@ Tests
        ``net_compare_off``, ``net_capture_limit``, ``net_capture_late``,
        ``net_framing``, ``net_bypass_latency``, ``net_efficiency``,
        ``net_status_poll``, ``net_trst_midscan``, ``net_reset_midpattern``,
-       ``net_idle_passthrough``
+       ``net_idle_passthrough``, ``net_compare_split`` (a gap at every word of
+       a compare-off field that crosses a word boundary)
    * - Memory test
      - ``mem_marchc_one``, ``mem_marchc_eight``, ``mem_marchc_groups``,
        ``mem_fault_types``, ``mem_programmed``, ``mem_hold_lat1``,
@@ -49,13 +50,14 @@ Tests
    * - Redundancy analysis
      - ``bira_repair_flow``, ``bira_orders``, ``bira_must_repair``,
        ``bira_unrepairable``, ``bira_replaced``, ``bira_reset_mid``,
-       ``bira_fifo_fill``, ``bira_start_refused``, ``bira_build_off``
+       ``bira_fifo_fill``, ``bira_start_refused``, ``bira_build_off``,
+       ``bira_chain_lock``
    * - Fuse manager
      - ``fuse_load_timing``, ``fuse_load_error``, ``fuse_skip_override``,
        ``fuse_load_resets``, ``fuse_program_reset``, ``fuse_verify_program``,
        ``fuse_two_rounds``, ``fuse_full``, ``fuse_mismatch``,
        ``fuse_mismatch_reload``, ``fuse_leftover_boundary``,
-       ``fuse_refusals``, ``fuse_repair_flow``
+       ``fuse_refusals``, ``fuse_repair_flow``, ``fuse_analysis_busy``
    * - Sequencer and registers
      - ``ist_regs_header``, ``ist_regs``, ``ist_regs_misaligned``,
        ``ist_play_stream``, ``ist_result_outstanding``,
@@ -63,25 +65,44 @@ Tests
        ``ist_pinbus_preempt``, ``ist_errors``, ``ist_resets``,
        ``ist_irq_contention``, ``ist_faillog_pop``, ``ist_unit_status``,
        ``ist_build_ist0``
+   * - Reset from unknown state
+     - ``gate_reset_x`` (every control output known after reset, also run
+       on the netlist by ``make gate``)
 
 Formal
 ------
 
 ``make formal`` runs SymbiYosys on small configurations, and every proof
-states its depth. The concurrent assertions of the RTL carry the same
-properties where they can be written in one unit, and the top-level tests
-check the rest against the C models.
+states its depth.
 
 - The analysis candidate update covers every record and never assigns a spare
   twice (unbounded), and the engine feeds each update with its slot's own
-  state (unbounded).
-- Every stimulus bit reaches its channel exactly once and in order, at two
-  channels and slices of one or two words (depth 20).
+  state and a shadow value held while its record is in flight (unbounded).
+- Every stimulus bit reaches its channel exactly once and in order, and the
+  returned words and ``split`` match the specification, at two channels and
+  slices of one or two words, with configuration writes between pattern sets
+  (depth 24). Its cover run reaches a field crossing into the last word at
+  step 6, a split slice at step 7, a second pattern of two two-word slices at
+  step 12 and an offset change with a crossing field at step 17, so depth 24
+  holds three whole patterns.
 - The fuse record parser agrees with a decoder written from the
-  specification (depth 15). The second load pass onto the chain is not
-  proved.
+  specification (unbounded, the product's fuse on the small table).
+- After a power-on load, with resets at any cycle and read latencies of 1 to
+  8, every shadow register, ``load_error`` and ``fuse_used`` equal what a
+  decoder written from the specification gives for any content of a 64-bit
+  fuse with three memories (unbounded). It proves that a load that ends is
+  right. That every load ends is shown by the fuse tests, not proved.
 - The hold loses and duplicates no record, at read latency 1 and 2
   (unbounded).
+
+Each of these properties also runs in the simulator in ``make test``, as
+concurrent assertions in the RTL or in checker modules under ``dv/checkers``
+that are bound into the top testbench: the node's stimulus order
+(``node_order_check``), the parser against a decoder of its own
+(``rep_parse_check``), the shadow registers after each load against a decode
+of the fuse words read (``rep_chain_check``), and every failing read reaching
+the fault FIFO once and in order through the hold (``hold_check``). The gate
+netlist runs leave the checkers out.
 
 Coverage
 --------
