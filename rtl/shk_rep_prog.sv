@@ -107,6 +107,8 @@ module shk_rep_prog
   logic chain_done_r;
   logic chain_done_nxt;
 
+  logic [2**MEM_W-1:0] unfused_all;  // spare entries are never unfused
+  logic [2**$bits(count_r)-1:0] head_index;
   logic unfused;
   logic want;
   logic encode_bit;
@@ -133,7 +135,9 @@ module shk_rep_prog
   // The chain rotates once. An unfused memory gets its start bit and index before its
   // shadow bits and its CRC after them, with the chain paused. Disabled fields pass
   // through the chain without being emitted.
-  assign unfused = i_unfused[i_mem];
+  assign unfused_all = $bits(unfused_all)'(i_unfused);
+  assign unfused = unfused_all[i_mem];
+  assign head_index = $bits(head_index)'(i_mem);
 
   always_comb begin
     want = 1'b0;
@@ -141,7 +145,7 @@ module shk_rep_prog
     unique case (encode_r)
       ENC_HEAD: begin
         want = 1'b1;
-        encode_bit = (count_r == '0) ? 1'b1 : i_mem[count_r-1'b1];
+        encode_bit = (count_r == '0) ? 1'b1 : head_index[count_r-1'b1];
       end
       ENC_BODY: begin
         want = unfused & ((i_field == '0) | enables_r[2'(i_field-1'b1)]);
@@ -480,5 +484,9 @@ module shk_rep_prog
     o_prog_data == (OTP_DATA_W'(1) << i_fuse_used[WORD_BIT_W-1:0]));
   a_start_after_read_back : assert property (@(posedge clk) disable iff (!i_rst_n)
     flush_r == FL_PROGRAM && $past(flush_r) == FL_VERIFY |-> $past(word_ok));
+  a_mem_in_table : assert property (@(posedge clk) disable iff (!i_rst_n)
+    encode_r != ENC_IDLE |-> i_mem < MEM_W'(NUM_MEMS));
+  a_head_in_index : assert property (@(posedge clk) disable iff (!i_rst_n)
+    encode_r == ENC_HEAD |-> count_r <= 3'(MEM_W));
 
 endmodule
