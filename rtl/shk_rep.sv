@@ -57,6 +57,8 @@ module shk_rep
 );
 
   localparam int unsigned MEM_W = $clog2(NUM_MEMS);
+  localparam int unsigned MEM_SLOTS = 2 ** MEM_W;
+  localparam int unsigned CTRL_SLOTS = 2 ** (MEM_W - SLOT_W);
   localparam int unsigned FIELD_W = 3;
   localparam int unsigned BIT_W = $clog2(ROW_W + 1);
   localparam int unsigned WORD_BIT_W = $clog2(OTP_DATA_W);
@@ -103,6 +105,7 @@ module shk_rep
 
   // enables position of the newest good record of each memory, 0 for none
   logic [NUM_MEMS-1:0][TABLE_POS_W-1:0] table_pos_r;
+  logic [MEM_SLOTS-1:0][TABLE_POS_W-1:0] table_read;
 
   logic load_busy;
   logic apply_busy;
@@ -329,6 +332,12 @@ module shk_rep
     end
   end
 
+  // A spare entry repeats a low one, which is cheaper on the OTP address path than tying it
+  // to 0. The walker never reaches a spare entry.
+  for (genvar k = 0; k < MEM_SLOTS; k++) begin : g_table_read
+    assign table_read[k] = table_pos_r[k % NUM_MEMS];
+  end
+
   // LOAD PASS 2
   // Each memory takes its enables and enabled fields from its record, and zeros elsewhere.
   logic [MEM_W-1:0] next_mem;
@@ -346,7 +355,7 @@ module shk_rep
   logic [LEFT_W:0] window_span;
 
   assign next_mem = (mode_r == M_PARSE || walk_chain_last) ? '0 : walk_mem + 1'b1;
-  assign next_entry = table_pos_r[next_mem];
+  assign next_entry = table_read[next_mem];
   assign next_record = (next_entry != '0) & ~((mode_r == M_CHAIN) & walk_chain_last);
   assign from_fuse = record_r & ((walk_field == '0) | enables_r[2'(walk_field - 1'b1)]);
   assign load_step = (mode_r == M_CHAIN) & (~from_fuse | word_hit);
@@ -379,27 +388,34 @@ module shk_rep
   logic apply_step;
   logic apply_bit;
   logic apply_end;
+  logic [MEM_SLOTS-1:0] changed;  // spare entries never change
+  repair_t [CTRL_SLOTS-1:0] solutions;  // the spare slot repeats the last controller
   repair_t solution;
-  logic [$clog2(REPAIR_W)-1:0] solution_index;
+  logic [2**BIT_W-1:0] solution_field;  // zero above the field
 
-  assign replace = i_changed[walk_mem];
+  assign changed = MEM_SLOTS'(i_changed);
+  for (genvar k = 0; k < CTRL_SLOTS; k++) begin : g_solutions
+    assign solutions[k] = i_solution[k < NUM_CTRLS ? k : NUM_CTRLS - 1];
+  end
+
+  assign replace = changed[walk_mem];
   assign apply_step = apply_busy & ~(replace & walk_mem_first & (wait_r != WAIT_W'(SOLUTION_WAIT)));
   assign apply_end = apply_step & walk_chain_last;
-  assign solution = i_solution[walk_mem[MEM_W-1:SLOT_W]];
+  assign solution = solutions[walk_mem[MEM_W-1:SLOT_W]];
   assign o_apply_active = apply_busy;
   assign o_apply_slot = walk_mem[SLOT_W-1:0];
 
   always_comb begin
     unique case (walk_field)
-      3'd0: solution_index = $bits(solution_index)'(walk_bit);
-      3'd1: solution_index = $bits(solution_index)'(4 + walk_bit);
-      3'd2: solution_index = $bits(solution_index)'(4 + ROW_W + walk_bit);
-      3'd3: solution_index = $bits(solution_index)'(4 + 2 * ROW_W + walk_bit);
-      default: solution_index = $bits(solution_index)'(4 + 2 * ROW_W + IO_W + walk_bit);
+      3'd0: solution_field = $bits(solution_field)'({solution.io_en, solution.row_en});
+      3'd1: solution_field = $bits(solution_field)'(solution.row[0]);
+      3'd2: solution_field = $bits(solution_field)'(solution.row[1]);
+      3'd3: solution_field = $bits(solution_field)'(solution.io[0]);
+      default: solution_field = $bits(solution_field)'(solution.io[1]);
     endcase
   end
 
-  assign apply_bit = replace ? solution[solution_index] : i_chain_so;
+  assign apply_bit = replace ? solution_field[walk_bit] : i_chain_so;
 
   always_comb begin
     o_clear_changed = '0;
@@ -641,5 +657,12 @@ module shk_rep
     load_end |-> otp_idle && !otp_need ##1 !o_otp_req);
   a_otp_only_when_busy : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_otp_req |-> load_busy || program_busy);
+  a_next_in_table : assert property (@(posedge clk) disable iff (!i_rst_n)
+    chain_jump |-> next_mem < MEM_W'(MEMS));
+  a_apply_in_table : assert property (@(posedge clk) disable iff (!i_rst_n)
+    apply_busy |-> walk_mem < MEM_W'(MEMS));
+  a_apply_in_field : assert property (@(posedge clk) disable iff (!i_rst_n)
+    apply_busy |-> (walk_field == 3'd0) ? walk_bit < BIT_W'(4) :
+    (walk_field <= 3'd2) ? walk_bit < BIT_W'(ROW_W) : walk_bit < BIT_W'(IO_W));
 
 endmodule
