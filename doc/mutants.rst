@@ -49,9 +49,9 @@ line is gone.
    "M026", "ist", "rtl/shk_ist_fifo.sv:39", "assign o_head_valid = (count_r != '0) & ~fresh_r;", "assign o_head_valid = (count_r != '0) & fresh_r;", "ist_play_stream", "killed"
    "M027", "ist", "rtl/shk_ist_fetch.sv:89", "& (32'(window_r) + 32'(burst_words) <= WINDOW);", "| (32'(window_r) + 32'(burst_words) <= WINDOW);", "ist_play_stream", "killed"
    "M028", "regs", "rtl/shk_regs.sv:287", "start_r <= 1'b0;", "start_r <= 1'b1;", "ist_regs", "killed"
-   "M030", "rep", "rtl/shk_rep_prog.sv:307", "if (ptr_r == FUSE_END) begin", "if (!(ptr_r == FUSE_END)) begin", "fuse_verify_program", "killed"
-   "M031", "rep", "rtl/shk_rep_prog.sv:161", "assign is_start = (encode_r == ENC_HEAD) & (count_r == '0);", "assign is_start = (encode_r == ENC_HEAD) | (count_r == '0);", "fuse_verify_program", "killed"
-   "M032", "rep", "rtl/shk_rep_prog.sv:164", "assign o_walk_step = go & (encode_r == ENC_BODY);", "assign o_walk_step = go | (encode_r == ENC_BODY);", "fuse_verify_program", "killed"
+   "M030", "rep", "rtl/shk_rep_prog.sv:311", "if (ptr_r == FUSE_END) begin", "if (!(ptr_r == FUSE_END)) begin", "fuse_verify_program", "killed"
+   "M031", "rep", "rtl/shk_rep_prog.sv:165", "assign is_start = (encode_r == ENC_HEAD) & (count_r == '0);", "assign is_start = (encode_r == ENC_HEAD) | (count_r == '0);", "fuse_verify_program", "killed"
+   "M032", "rep", "rtl/shk_rep_prog.sv:168", "assign o_walk_step = go & (encode_r == ENC_BODY);", "assign o_walk_step = go | (encode_r == ENC_BODY);", "fuse_verify_program", "killed"
    "M033", "rep", "rtl/shk_rep_parse.sv:155", "failed = 1'b1;", "failed = 1'b0;", "fuse_load_error", "killed"
    "M034", "bira_engine", "rtl/shk_bira_candidate.sv:80", "assign io_shortage = ((first_open | last_open) & (&i_value.io_en))", "assign io_shortage = ((first_open | last_open) | (&i_value.io_en))", "engine_random", "killed"
 
