@@ -271,9 +271,12 @@ def build_one(build, args, check_command, model_archive):
         if model_archive is None:
             build.reason = "C model did not compile"
             return build
+        # Builds that run side by side share the jobs, so that their compilers do not
+        # outgrow the machine's memory.
+        compile_jobs = -(-args.jobs // max(1, args.builds))
         command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
                    "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
-                   "--timescale", "1ns/1ps", "-j", str(args.jobs), "--top-module", build.top,
+                   "--timescale", "1ns/1ps", "-j", str(compile_jobs), "--top-module", build.top,
                    "-Mdir", build.folder, "-o", "V" + build.top,
                    # The testbench's C++ is large, and optimizing it costs more build time
                    # than the short tests win back.
