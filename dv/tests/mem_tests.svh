@@ -1058,10 +1058,8 @@ endtask
 // background (element 2 from 3 N, element 4 from 7 N).
 task automatic reset_lat2_point(input int c, input int watched, input int accesses);
   int first = c == 0 ? 4 : 12;
-  int slots[$];
   int size;
   int waited;
-  logic [1023:0] status;
 
   mem_init();
   for (int m = first; m < first + 4; m++) begin
@@ -1091,6 +1089,16 @@ task automatic reset_lat2_point(input int c, input int watched, input int access
   end
   sys_reset(5);
   for (int m = first; m < first + 4; m++) mem_model_clear_log(m);
+  reset_lat2_after(c);
+endtask
+
+// Reset values of controller c and its latency-2 collars, then a fault-free
+// March C- on the same collars
+task automatic reset_lat2_after(input int c);
+  int first = c == 0 ? 4 : 12;
+  int slots[$];
+  int size;
+  logic [1023:0] status;
 
   // everything at reset values, the collars at latency 1
   slots.push_back(ctrl_status_slot(c));
@@ -1161,6 +1169,249 @@ task automatic test_reset_lat2();
   reset_lat2_point(0, 6, 7 * 128 + 2 * 110 + 1);
 endtask
 
+// A system reset while failing reads of latency-2 collars are in flight and
+// earlier records of the run sit in the FIFO. The reset point is the read of
+// index i in element 2 (up, from 3 N) or element 4 (down, from 7 N) of the
+// watched memory. Cells stuck at 0 fail only r1 reads, and the faults give
+// fewer than FIFO_DEPTH records up to the reset, so the run does not pause.
+task automatic reset_lat2_inflight(input int c, input int watched, input int element,
+                                   input int index, input int early[$], input int late[$]);
+  int first = c == 0 ? 4 : 12;
+  int depth;
+  int accesses;
+  int size;
+  int waited;
+
+  mem_init();
+  for (int m = first; m < first + 4; m++) begin
+    plan_enable[m]   = 1'b1;
+    plan_latency2[m] = 1'b1;
+  end
+  mem_configure(c);
+  depth = 0;
+  for (int m = first; m < first + 4; m++) if (mem_depth(m) > depth) depth = mem_depth(m);
+  if (element == 2) accesses = 3 * depth + 2 * index + 1;
+  else accesses = 7 * depth + 2 * (depth - 1 - index) + 1;
+
+  // the read before the reset point and the read at it
+  foreach (early[k]) stuck_cell_at(early[k], element == 2 ? index - 1 : index + 1, 0);
+  foreach (late[k]) stuck_cell_at(late[k], index, 0);
+  mem_start(c);
+
+  waited = 0;
+  do begin
+    @(negedge clk);
+    mem_model_log_size(watched, size);
+    waited++;
+  end while (size < accesses && waited < 20000);
+  $display("controller %0d: reset after access %0d of memory %0d, index %0d of element %0d", c,
+           size, watched, index, element);
+  if (size != accesses) begin
+    tb_error($sformatf(
+             "memory %0d at access %0d, the reset was planned at %0d", watched, size, accesses));
+  end
+  sys_reset(5);
+  for (int m = first; m < first + 4; m++) mem_model_clear_log(m);
+  reset_lat2_after(c);
+endtask
+
+// Cell of I/O 0 at index i of a fast-column group, stuck at value
+task automatic stuck_cell_at(input int m, input int i, input int value);
+  int column = i % (1 << mem_col_bits(m));
+  mem_fault(m, FAULT_STUCK, i >> mem_col_bits(m), column, value);
+endtask
+
+// A system reset while the run is paused on a full FIFO, with an I/O of every
+// latency-2 collar stuck at 1 so that every r0 read fails
+task automatic reset_lat2_full(input int c);
+  int first = c == 0 ? 4 : 12;
+  int watched = c == 0 ? 6 : 12;
+  int size;
+  int previous;
+  int still = 0;
+  int waited = 0;
+  logic [1023:0] status;
+
+  mem_init();
+  for (int m = first; m < first + 4; m++) begin
+    plan_enable[m]   = 1'b1;
+    plan_latency2[m] = 1'b1;
+    mem_fault(m, FAULT_IO, 0, m % 8, 1);
+  end
+  mem_configure(c);
+  mem_start(c);
+
+  // the largest memory stops while the FIFO stays full
+  mem_model_log_size(watched, previous);
+  while (still < 64 && waited < 20000) begin
+    @(negedge clk);
+    waited++;
+    mem_model_log_size(watched, size);
+    if (size == previous) still++;
+    else still = 0;
+    previous = size;
+  end
+  $display("controller %0d: paused after %0d accesses of memory %0d", c, size, watched);
+  if (size == 0 || size >= march_access_count(watched)) begin
+    tb_error($sformatf("memory %0d: %0d accesses, no pause inside the run", watched, size));
+  end
+  mem_seg_read(fifo_status_slot(c), status);
+  if (status[FIFO_HEAD_VALID] !== 1'b1 || fifo_count(status) != FIFO_DEPTH) begin
+    tb_error($sformatf("FIFO %0d holds %0d records in the pause", c, fifo_count(status)));
+  end
+  mem_seg_read(ctrl_status_slot(c), status);
+  if (status[CTRL_BUSY] !== 1'b1) tb_error($sformatf("controller %0d idle in the pause", c));
+  mem_model_log_size(watched, size);
+  if (size != previous) tb_error($sformatf("memory %0d accessed in the pause", watched));
+  sys_reset(5);
+  for (int m = first; m < first + 4; m++) mem_model_clear_log(m);
+  reset_lat2_after(c);
+endtask
+
+task automatic test_reset_lat2_faults();
+  reset_lat2_inflight(0, 6, 2, 20, '{4, 6}, '{4, 5, 6, 7});
+  reset_lat2_inflight(1, 12, 4, 10, '{13}, '{12, 14});
+  reset_lat2_full(1);
+  reset_lat2_full(0);
+endtask
+
+// LATENCY 2 ACROSS CONTROLLERS
+// Row and column of address index i in controller c's group g, as the
+// controller counts it (before the XOR mask)
+function automatic int march_row_of(int c, int g, int i);
+  int row_bits = 0;
+  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+    int m = SLOTS_PER_CONTROLLER * c + j;
+    if (plan_enable[m] && plan_group[m] == g && spec_row_bits(m) > row_bits)
+      row_bits = spec_row_bits(m);
+  end
+  if (plan_fast_row[c]) return i % (1 << row_bits);
+  return i >> mem_col_bits(SLOTS_PER_CONTROLLER * c);
+endfunction
+
+function automatic int march_column_of(int c, int g, int i);
+  int row_bits = 0;
+  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+    int m = SLOTS_PER_CONTROLLER * c + j;
+    if (plan_enable[m] && plan_group[m] == g && spec_row_bits(m) > row_bits)
+      row_bits = spec_row_bits(m);
+  end
+  if (plan_fast_row[c]) return i >> row_bits;
+  return i % (1 << mem_col_bits(SLOTS_PER_CONTROLLER * c));
+endfunction
+
+// Background bit of a cell, which r0 expects
+function automatic int background_bit(int c, int row, int physical_column);
+  case (plan_background[c])
+    1: return (row + physical_column) % 2;
+    2: return row % 2;
+    3: return physical_column % 2;
+    default: return 0;
+  endcase
+endfunction
+
+// A stuck cell of I/O io at address index i that fails every r0 read
+task automatic stuck_for_r0(input int m, input int i, input int io);
+  int c = m / SLOTS_PER_CONTROLLER;
+  int row = march_row_of(c, plan_group[m], i);
+  int column = io * (1 << mem_col_bits(m)) + march_column_of(c, plan_group[m], i);
+  mem_fault(m, FAULT_STUCK, row, column, 1 - background_bit(c, row, column));
+endtask
+
+// Both controllers with latency-2 collars run at once with full FIFOs. The
+// last ten indices of each watched group fail on two latency-2 collars in the
+// same cycles, through the r0 elements and the direction change from element
+// 5 up to element 6 down, so the FIFO is full around that change. A
+// latency-1 collar of the same group fails one index later, which brings its
+// record in the same cycle as theirs.
+task automatic test_hold_lat2_all();
+  int watched[2] = '{6, 12};
+  longint quiet_gap[2][$];
+  int pauses;
+  int spanning;
+  int faulty[$];
+
+  mem_init();
+  for (int m = 0; m < 16; m++) begin
+    plan_enable[m] = 1'b1;
+    plan_latency2[m] = m inside {[4 : 7], [12 : 15]};
+  end
+  for (int m = 8; m < 16; m++) plan_group[m] = m inside {10, 11} ? 5 : 2;
+  for (int c = 0; c < 2; c++) begin
+    plan_element[c][6] = element_value(1'b1, '{OP_R0, OP_R0, OP_R0});
+    plan_last[c] = 6;
+  end
+  plan_background[1] = 1;
+  plan_fast_row[1] = 1'b1;
+  mem_configure(0);
+  mem_configure(1);
+
+  // quiet runs for the gaps that are not pauses
+  for (int c = 0; c < 2; c++) begin
+    mem_run(c, 1'b0);
+    pause_take_quiet(watched[c]);
+    quiet_gap[c] = pause_quiet_gap;
+  end
+
+  // controller 0, one group of 128 indices
+  for (int i = 118; i < 128; i++) begin
+    stuck_for_r0(6, i, i % 8);
+    stuck_for_r0(7, i, i % 8);
+  end
+  stuck_for_r0(4, 0, 3);
+  stuck_for_r0(5, 0, 3);
+  stuck_for_r0(0, 1, 9);
+  mem_fault(4, FAULT_NO_RISE, 2, 5, 0);
+  mem_fault(4, FAULT_NO_FALL, 6, 33, 0);
+  mem_fault(5, FAULT_COUPLE_RISE, 5, 12, 2, 1, 12);
+  mem_fault(5, FAULT_COUPLE_FALL, 7, 40, 1, 4, 7);
+  mem_fault(7, FAULT_NO_FALL, 3, 9, 0);
+  mem_fault(2, FAULT_COUPLE_FALL, 9, 20, 1, 3, 50);
+  mem_fault(3, FAULT_STUCK, 6, 9, 1);
+  mem_fault(3, FAULT_STUCK, 6, 21, 1);
+  mem_fault(3, FAULT_STUCK, 6, 37, 1);
+
+  // controller 1, checkerboard and fast-row counting
+  for (int i = 22; i < 32; i++) begin
+    stuck_for_r0(12, i, i % 8);
+    stuck_for_r0(13, i, i % 8);
+  end
+  stuck_for_r0(8, 23, 6);
+  stuck_for_r0(14, 4, 1);
+  stuck_for_r0(14, 4, 4);
+  stuck_for_r0(14, 4, 6);
+  mem_fault(14, FAULT_NO_RISE, 3, 5, 0);
+  mem_fault(14, FAULT_COUPLE_RISE, 7, 2, 2, 12, 9);
+  mem_fault(15, FAULT_NO_FALL, 9, 11, 0);
+  mem_fault(15, FAULT_COUPLE_FALL, 2, 6, 0, 10, 3);
+  mem_fault(10, FAULT_STUCK, 1, 1, 1);
+  faulty = '{0, 2, 3, 4, 5, 6, 7, 8, 10, 12, 13, 14, 15};
+
+  mem_start(0);
+  mem_start(1);
+  mem_open('{ctrl_status_slot(0), fifo_status_slot(0)});
+  mem_drain(0);
+  mem_open('{ctrl_status_slot(1), fifo_status_slot(1)});
+  mem_drain(1);
+  foreach (faulty[i]) begin
+    if (march_record_count(faulty[i]) == 0) begin
+      tb_error($sformatf("the faults of memory %0d give no record", faulty[i]));
+    end
+  end
+  for (int c = 0; c < 2; c++) begin
+    mem_check_run(c, 1'b0);
+    if (fifo_depth_seen[c] < FIFO_DEPTH) begin
+      tb_error($sformatf(
+               "FIFO %0d never filled (at most %0d records seen)", c, fifo_depth_seen[c]));
+    end
+    pause_quiet_gap = quiet_gap[c];
+    pause_count(c, watched[c], 20, pauses, spanning);
+    if (spanning == 0) begin
+      tb_error($sformatf("memory %0d: no pause spans a change of address direction", watched[c]));
+    end
+  end
+endtask
+
 // DISPATCH
 task automatic run_mem_test(input string name, output bit found);
   found = 1'b1;
@@ -1179,6 +1430,8 @@ task automatic run_mem_test(input string name, output bit found);
     "mem_system_port": test_system_port();
     "mem_reset_midmarch": test_reset_midmarch();
     "mem_reset_lat2": test_reset_lat2();
+    "mem_reset_lat2_faults": test_reset_lat2_faults();
+    "mem_hold_lat2_all": test_hold_lat2_all();
     "mem_default_table": test_default_table();
     default: found = 1'b0;
   endcase
