@@ -834,6 +834,79 @@ task automatic test_bira_chain_lock();
   bira_check(0);
 endtask
 
+// Analysis with latency-2 collars on both controllers that have them, beside
+// latency-1 collars with random maps. The shadow value of memory 12 replaces
+// row 5, and one of its faults lies in that spare row.
+task automatic test_bira_lat2();
+  int none[$];
+  bira_init();
+  for (int m = 0; m < 16; m++) begin
+    plan_enable[m]   = 1'b1;
+    plan_latency2[m] = m inside {[4 : 7], [12 : 15]};
+  end
+  for (int m = 0; m < 4; m++) bira_random_map(m);
+  for (int m = 8; m < 12; m++) bira_random_map(m);
+
+  // three I/Os in one word force row 3, then one I/O in two more rows
+  bira_cell(4, 3, 1, 2);
+  bira_cell(4, 3, 6, 2);
+  bira_cell(4, 3, 11, 2);
+  bira_cell(4, 5, 4, 1);
+  bira_cell(4, 6, 4, 3);
+  // one I/O in three rows
+  bira_cell(5, 1, 5, 1);
+  bira_cell(5, 4, 5, 2);
+  bira_cell(5, 7, 5, 3, 0);
+  // two I/Os failing in every row
+  mem_fault(6, FAULT_IO, 0, 2, 1);
+  mem_fault(6, FAULT_IO, 0, 6, 0);
+  // a cell, then three I/Os of one row in three words
+  bira_cell(7, 2, 4, 3);
+  bira_cell(7, 6, 2, 0);
+  bira_cell(7, 6, 5, 1);
+  bira_cell(7, 6, 7, 3);
+
+  // a cell of spare row 0, which serves row 5, and a cell elsewhere
+  repair_value[12] = repair_value_of(1, 5, 0, 0, 0, 0);
+  bira_cell(12, 16, 3, 1);
+  bira_cell(12, 10, 2, 0);
+  // two rows with more
+  bira_cell(13, 1, 0, 0);
+  bira_cell(13, 1, 1, 0);
+  bira_cell(13, 1, 2, 0);
+  bira_cell(13, 9, 3, 1);
+  bira_cell(13, 9, 5, 1);
+  bira_cell(13, 9, 7, 1);
+  // a stuck I/O and a row with more
+  mem_fault(14, FAULT_IO, 0, 3, 0);
+  bira_cell(14, 4, 0, 1);
+  bira_cell(14, 4, 5, 1);
+  bira_cell(14, 4, 6, 1);
+  // three rows with more
+  for (int r = 2; r < 11; r += 4) begin
+    bira_cell(15, r, 1, r % 2);
+    bira_cell(15, r, 4, r % 2);
+    bira_cell(15, r, 6, r % 2);
+  end
+
+  bira_write_chain();
+  repair_configure(0);
+  repair_configure(1);
+  bira_run(0);
+  bira_run(1);
+  bira_expect_lines(0, 4, '{3}, '{4});
+  bira_expect_lines(0, 5, none, '{5});
+  bira_expect_lines(0, 6, none, '{2, 6});
+  bira_expect_lines(0, 7, '{2, 6}, none);
+  bira_expect_lines(1, 4, '{5, 10}, '{3});
+  bira_expect_lines(1, 5, '{1, 9}, none);
+  bira_expect_lines(1, 6, '{4}, '{3});
+  bira_expect_status(1, 7, STATUS_UNREPAIRABLE);
+  bira_apply_chain();
+  bira_verify(0);
+  bira_verify(1);
+endtask
+
 // DISPATCH
 task automatic run_bira_test(input string name, output bit found);
   found = 1'b1;
@@ -848,6 +921,7 @@ task automatic run_bira_test(input string name, output bit found);
     "bira_fifo_fill": test_bira_fifo_fill();
     "bira_start_refused": test_bira_start_refused();
     "bira_chain_lock": test_bira_chain_lock();
+    "bira_lat2": test_bira_lat2();
     default: found = 1'b0;
   endcase
 endtask
