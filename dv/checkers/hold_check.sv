@@ -353,10 +353,20 @@ module shk_hold_check
     else $error("FIFO %0d: %0d records held but no head shown", c, $sampled(stored_r));
 
     // HOLD
+    // The held operation is kept in a register of the checker and compared without $stable,
+    // which Verilator evaluated against another controller's hold.
+    mem_op_t held_op_r;
+    logic held_r;
+
     assign op_held = mem_hold[c] && mem_op[c].valid;
 
+    always_ff @(posedge clk) begin
+      held_r <= i_rst_n && op_held;
+      held_op_r <= mem_op[c];
+    end
+
     a_hold_repeats :
-    assert property (@(posedge clk) disable iff (!i_rst_n) op_held |=> $stable(mem_op[c]))
+    assert property (@(posedge clk) disable iff (!i_rst_n) held_r |-> mem_op[c] == held_op_r)
     else $error("controller %0d: operation changed during a hold", c);
 
     a_idle_no_record :
