@@ -41,7 +41,11 @@ Tests
        ``mem_hold_lat2`` (a pause on a full FIFO spanning an address-direction
        change), ``mem_faillog_drain``, ``mem_status_poll``, ``mem_chain``,
        ``mem_chain_lock``, ``mem_system_port``, ``mem_reset_midmarch``,
-       ``mem_reset_lat2``, ``mem_default_table``
+       ``mem_reset_lat2``, ``mem_hold_lat2_all`` (every latency-2 collar of
+       two controllers pausing on a full FIFO, two collars failing in one
+       cycle, a pause across an address-direction change),
+       ``mem_reset_lat2_faults`` (resets with latency-2 failing reads in
+       flight and during a pause), ``mem_default_table``
    * - Analysis engine alone
      - ``engine_*`` against the C engine model, with single-cell, row, I/O and
        cluster faults, faults beyond the spares, replaced lines, back-to-back
@@ -51,7 +55,7 @@ Tests
      - ``bira_repair_flow``, ``bira_orders``, ``bira_must_repair``,
        ``bira_unrepairable``, ``bira_replaced``, ``bira_reset_mid``,
        ``bira_fifo_fill``, ``bira_start_refused``, ``bira_build_off``,
-       ``bira_chain_lock``
+       ``bira_chain_lock``, ``bira_lat2``
    * - Fuse manager
      - ``fuse_load_timing``, ``fuse_load_error``, ``fuse_skip_override``,
        ``fuse_load_resets``, ``fuse_program_reset``, ``fuse_verify_program``,
