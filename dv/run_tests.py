@@ -21,6 +21,7 @@ DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 1800
 COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
 COVERAGE_FILE = "coverage.dat"
+COMPILE_BYTES = 7 * 2**29  # memory to allow for one compiler of the Verilator build
 
 
 class Test:
@@ -271,12 +272,9 @@ def build_one(build, args, check_command, model_archive):
         if model_archive is None:
             build.reason = "C model did not compile"
             return build
-        # Builds that run side by side share the jobs, so that their compilers do not
-        # outgrow the machine's memory.
-        compile_jobs = -(-args.jobs // max(1, args.builds))
         command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
                    "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
-                   "--timescale", "1ns/1ps", "-j", str(compile_jobs), "--top-module", build.top,
+                   "--timescale", "1ns/1ps", "-j", str(args.compile_jobs), "--top-module", build.top,
                    "-Mdir", build.folder, "-o", "V" + build.top,
                    # The testbench's C++ is large, and optimizing it costs more build time
                    # than the short tests win back.
@@ -431,6 +429,14 @@ def main():
         if model_archive is None:
             print(f"run_tests: {reason}", flush=True)
     # Tests start as soon as their own build is done, so a slow build holds up no other.
+    # The compiler of the largest file of the testbench's C++ (the test tasks, inlined into one
+    # function) takes about 3.7 GiB, so the Verilator builds that run side by side share the
+    # compile jobs that the machine's memory allows.
+    verilator_builds = sum(build.simulator == "verilator" for build in builds.values())
+    side_by_side = min(args.builds or verilator_builds, verilator_builds) or 1
+    memory_jobs = max(1, int(os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES")
+                             // (COMPILE_BYTES * side_by_side)))
+    args.compile_jobs = max(1, min(-(-args.jobs // side_by_side), memory_jobs))
     slots = threading.Semaphore(args.builds or len(builds) or 1)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         pending = {pool.submit(do_build, build, args, check_command, model_archive, slots)
