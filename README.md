@@ -5,6 +5,10 @@ bus. It serves eight logic cores of up to 16 scan channels each, and 24
 repairable SRAMs with two spare rows and two spare I/Os each, on one 64 MHz
 clock. It targets IHP SG13G2.
 
+This is release 1.0. Every feature below is built and runs at the top level,
+the whole block is laid out at full size and proved equal to its RTL, and the
+known issues at the end list what is still open.
+
 ```
   TCK/TMS/TDI/TRST --> shk_tap --+--> shk_cfg setup network --> node, controller, collar, FIFO, loader segments
                                  |         ^
@@ -39,10 +43,13 @@ test per group also under Verilator.
 - **Setup network.** 80 slots with separate configuration and status SIBs for
   every node, controller, fault FIFO, collar and the loader, the global
   segment and the repair-chain slot. SIBs close on a change of master, and the
-  chain SIB is locked while a March runs or the loader owns the chain.
+  chain SIB is locked while a March or an analysis runs or the loader owns
+  the chain.
 - **Packet network.** Eight 16-channel nodes with field extraction at any bit
   offset, mask slices, shift range, compare on (sticky fail, saturating fail
-  count) and compare off (responses written into the returned stream), the
+  count) and compare off (responses written into the returned stream, and a
+  slice whose expected words a bus gap splits returned unchanged and flagged
+  in a sticky `split` bit), the
   capture handshake with window and overrun, framing errors, one-stage bypass
   when deselected, and the reported pin-to-pin latency, with `PIPE_STAGES` 0
   to 2.
@@ -53,7 +60,8 @@ test per group also under Verilator.
   repeated. The arbitrated failing read is registered before the fail encoder.
 - **Redundancy analysis.** One engine per controller takes a record per cycle,
   back-to-back records of one memory included, and keeps six candidate
-  repairs per memory. It starts from the current shadow value, forces rows and
+  repairs per memory in a register file read in the update stage. It starts
+  from the collars' shadow values, held by the chain lock, forces rows and
   I/Os as the specification's rules say, repairs a fault in a replaced line
   with the other kind of spare, and reports status, changed flag and solution
   per memory. With `log_only` set, or `BIRA_EN = 0`, the FIFO is a fail log.
@@ -63,7 +71,8 @@ test per group also under Verilator.
   solutions into the shadow registers. Program appends one record per
   unfused memory, covers an interrupted Program's bits with skip records,
   reads every word back and writes the list end last, and refuses what the
-  specification's contention table refuses.
+  specification's contention table refuses, a Program while an analysis
+  runs included.
 - **In-system sequencer.** SCAN, PLAY, WAIT, WAIT_DONE and END fetched over
   AXI4 in bursts of up to 16 beats with two outstanding, PLAY at one bus word
   per cycle, the result block with every write response checked, lock, TAP
@@ -79,72 +88,115 @@ test per group also under Verilator.
 
 | Figure | Result | Target | Make target |
 | --- | --- | --- | --- |
-| Node, 16 channels | 2,132 cells | at most 2,500 | `make synth` |
-| Collar, 16K x 64 | 461 cells | at most 600 | `make synth` |
-| Collar, 4K x 64 | 441 cells | at most 600 | `make synth` |
-| Collar, 1K x 32 | 320 cells | at most 600 | `make synth` |
-| Whole block | 87,127 cells, clock met by 0.86 ns (synthesis estimate, slow corner) | 64 MHz | `make synth` |
-| Timing margin | the same design still meets a 14.06 ns clock (90 % of the period), by 0.06 ns | 10 % of the period on every path | `make synth` |
+| Node, 16 channels | 2,159 cells | at most 2,500 | `make synth` |
+| Collar, 16K x 64 | 455 cells | at most 600 | `make synth` |
+| Collar, 4K x 64 | 443 cells | at most 600 | `make synth` |
+| Collar, 1K x 32 | 329 cells | at most 600 | `make synth` |
+| Whole block, synthesis | 81,316 cells, clock met by 0.22 ns (synthesis estimate, slow corner) | 64 MHz | `make synth` |
+| Timing margin | the same design still meets a 14.06 ns clock (90 % of the period), by 0.02 ns | 10 % of the period on every path | `make synth` |
+| Whole block, layout | every net routed (119,009), no router DRC violation, worst setup slack 1.840 ns (slow corner) and 2.369 ns (fast), worst hold slack 0.564 ns (slow) and 0.134 ns (fast) | no negative slack at 64 MHz, slow and fast corners | `make pnr` |
+| Hold loop, layout | setup 2.005 ns and hold 5.482 ns (slow corner), setup 5.566 ns and hold 3.299 ns (fast) | no negative slack | `make pnr` |
+| Routed netlist equal to the RTL | equivalent, in two proofs (synthesized netlist to RTL, routed to synthesized netlist) | equivalent, no undecided result | `make equiv` |
+| Netlist in the simulator | `fuse_repair_flow` (seed 13, default table) and `gate_reset_x` pass on the synthesized netlist | one top-level test through every unit, every control output known after reset from x | `make gate` |
 | Bus efficiency, six-core test | 95.36 %, 7 words of overhead per pattern | at least 95 %, at most 8 words | `make test` (`net_efficiency`) |
 | March C- per group, no fails | 10N cycles | at most 10N + 64 | `make test` (`mem_marchc_*`) |
 | March C- on 16K x 64 | 163,840 cycles for N = 16,384 | at most 10N + 64 | `make test-default-table` |
 | Capture response limit, six-core stream | no overrun at 7 cycles, overrun at 8 | 7 cycles | `make test` (`net_capture_limit`, `net_capture_late`) |
-| Repair rate | 8,912 of 8,912 repairable maps (100.00 %) over 10,000 seeded maps, no false repair | at least 98 % | `make repair-rate` (400 maps in `make test`) |
+| Repair rate | 8,933 of 8,933 repairable maps (100.00 %) over 10,000 seeded maps, no false repair | at least 98 % | `make repair-rate` (400 maps in `make test`) |
 | Fuse load, full fuse, OTP latency 8 | 1,583 cycles (default table), 1,213 (small table) | at most 2,000 | `make test-default-table`, `make test` (`fuse_load_timing`) |
 | PLAY rate at AXI read latency 16 | 1.00 bus word per cycle | one word per cycle | `make test` (`ist_play_rate`) |
-| Line and branch coverage of the RTL | 99.5 % of lines, 99.8 % of branches, with the exclusions of `dv/coverage/exclusions.txt` | at least 90 % | `make coverage` |
+| Line and branch coverage of the RTL | 99.5 % of lines, 99.8 % of branches, every cover point hit, with the exclusions of `dv/coverage/exclusions.txt` | at least 90 % | `make coverage` |
 | Planted bugs | 27 of 30 killed, 3 proved equivalent, none waived | every row killed or proved, at most two waived | `make mutants` |
+
+The layout of `make pnr` holds 115,833 cells (1.70 mm² of cells, 65.5 % of a
+1,655 um square die) after the clock tree, port buffers and hold repair. Its
+report also gives the reset at 2.693 ns of setup and 0.399 ns of hold slack at
+the worst corners, and the two paths that synthesis flags as the tightest:
+memory read data into a controller's address index (3.810 ns at the slow
+corner) and the fuse manager's walk field into the OTP address (4.273 ns).
 
 `make formal` proves, at small sizes, that the analysis candidate update
 covers every record and never assigns a spare twice, that the engine feeds
 each update with its memory's own state, that every stimulus bit reaches its
-channel exactly once and in order (depth 20), that the fuse record parser
-agrees with a decoder written from the specification (depth 15), and that
-the hold loses and duplicates no record at read latency 1 and 2.
+channel exactly once and in order and the returned words and `split` are
+right (depth 24, three whole patterns), that the fuse record parser agrees
+with a decoder written from the specification, that a power-on load leaves
+exactly the decoded fuse content in the shadow registers with resets at any
+cycle, and that the hold loses and duplicates no record at read latency 1 and
+2. All but the node proof are unbounded. The same properties run in every
+`make test` as concurrent assertions, in the RTL or in the checkers of
+`dv/checkers`.
 
 `make synth` reports the hold loop (from `i_mem_rdata` through compare, grant
-and hold to `o_mem_ce`) at 1.29 ns of slack. Synthesis spends spare slack on
-area, which is why the margin is checked by the build at 90 % of the period.
+and hold to `o_mem_ce`) at 1.20 ns of slack by its estimate. Synthesis spends
+spare slack on area, which is why the margin is checked by the build at 90 %
+of the period.
 
 Against the architecture's estimates (not targets), `make synth` reports:
 
 | Unit | Cells | Estimate |
 | --- | --- | --- |
-| Analysis engine, each | 12,244 | 6,000 |
-| Fuse manager | 4,235 | 2,000 |
-| March controller, each | 3,133 | 1,500 |
-| Setup-network top | 941 | 600 |
-| Sequencer | 3,504 | 4,000 |
-| Registers | 755 | 1,200 |
-| TAP | 239 | 400 |
+| Analysis engine, each | 10,244 (12,244 before the store was read in the update stage) | 6,000 |
+| Fuse manager | 4,236 | 2,000 |
+| March controller, each | 3,131 | 1,500 |
+| Setup-network top | 938 | 600 |
+| Sequencer | 3,494 | 4,000 |
+| Registers | 786 | 1,200 |
+| TAP | 237 | 400 |
 
 ## Known issues
 
+- **Synthesis margin.** The build at 90 % of the period meets its clock by
+  0.02 ns on memory read data into a collar's compare register. Synthesis
+  trades that slack against area differently from run to run (0.06 ns to
+  0.18 ns in earlier builds), and the layout meets every path at the slow
+  corner with at least 1.84 ns to spare.
 - **Area over estimates.** The engine, the fuse manager, the controller and
   the setup-network top are over the architecture's estimates, as listed
-  above. Most of the engine is its 8 x 234-bit candidate store. The library
-  has no enable flip-flop, so every stored bit costs a flip-flop and a
-  multiplexer. Gating the store's write clock took one engine from 12,233 to
-  7,292 cells in a trial synthesis, but the library's clock-gate cell is
-  marked as not to be used, so the design does not rely on it.
+  above. About 1,870 of the engine's 1,960 flip-flops are its 8 x 234-bit
+  candidate store. The library has no enable flip-flop, so every stored bit
+  costs a flip-flop and a multiplexer. Gating the store's write clock would
+  save most of the multiplexers, but the library's clock-gate cell is marked
+  as not to be used, so the design does not rely on it.
+- **Layout area and hold margin.** The layout adds about a quarter to the cell
+  area, mostly hold buffers for the 0.2 ns hold margin at the fast corner,
+  because nearly every register's feedback path is short. Hold repair stops
+  at its buffer limit and the rest is repaired after global routing, so the
+  fast-corner hold slack of 0.134 ns is below the margin the repair aims for,
+  though not negative. At 60 % core utilization hold failed by 0.039 ns, so
+  the layout keeps 50 %.
+- **No sign-off beyond the router.** No KLayout DRC or LVS was run on the
+  layout and no metal density fill was added.
+- **Equivalence limits.** The routed netlist is proved equal to the RTL
+  through the synthesized netlist. A direct proof gave no answer within an
+  hour. The proof starts from a reset, does not look for glitches on clocks
+  and resets or at the crossings from TCK. The reference of the RTL still
+  holds x constants where clocked case statements of the TAP, the node and
+  the sequencer set a register in several branches. They are masked by the
+  register's enable, but the proof lets the netlist fill them with any
+  value.
 - **Fuse Program time.** Program rotates the repair chain and reads every
   programmed word back, several thousand cycles plus the OTP's programming
   time, with every memory blocked throughout. The specification sets no limit.
-- **Proofs not complete.** The second load pass, which shifts the decoded
-  fuse content into the repair chain, is checked in simulation against the C
-  decoder but not proved. The node and parser proofs are bounded (depth 20
-  and 15), and their properties live in the proof harnesses, while the
-  top-level tests check the same behaviour against the C models.
-- **Layout not run.** `make pnr` does not exist yet, so there is no routed
-  timing, no hold check at the fast corner and no netlist equivalence or
-  gate-level run. Resets are timed only after placement.
-- **Compare off with gaps.** The returned expected positions are unspecified
-  when a gap falls inside a compare-off node's field.
-- **Analysis start window.** A March start while `analysis_busy` is 1 must be
-  refused, but the controller stays busy until its analysis ends, so no test
-  reaches that window (`bira_start_refused` checks that none opens).
+- **Proofs.** The node proof is bounded at depth 24, which holds three whole
+  patterns at its size. The load proof shows that a load that ends leaves the
+  right content, at three memories and a 64-bit fuse. That every load ends is
+  shown by the fuse tests only.
+- **Analysis windows.** A March start, a chain-SIB open or a Program while
+  `analysis_busy` is 1 and the controller is idle must be refused, but the
+  controller stays busy until its records are in the engine, so no test
+  reaches that window (`bira_start_refused`, `bira_chain_lock` and
+  `fuse_analysis_busy` check that none opens).
+- **Checker limits.** The hold checker takes each read's expected data from
+  the background on the operation bus, which the collar uses too. The
+  default memory table has no latency-2 collar, so latency 2 is tested on the
+  small table only, and with analysis on the fault FIFO never fills, so no
+  test pauses an analysis run at latency 2.
 - **Verilator build.** The testbench's C++ is compiled without optimization
-  to keep the build short. The top-level build still takes several minutes.
+  to keep the build short. Its test tasks end up in one function whose
+  compiler takes about 3.7 GiB, so the test runner bounds the compile jobs of
+  builds that run side by side by the machine's memory, and `make coverage`
+  takes about 17 minutes on eight cores.
 
 ## Building and testing
 
@@ -152,7 +204,10 @@ The test command, which CI runs:
 
     make lint test elab mutants formal coverage
 
-`make synth` reports cells per unit and timing (not in CI),
-`make test-default-table` runs the default memory table and `make repair-rate`
-the 10,000-map repair rate (neither in CI). The tools that run each step, with
-their versions, are listed in `tools/README.rst`.
+`make synth` reports cells per unit and timing, `make pnr` lays out the whole
+block and prints its figures, `make equiv` proves the routed netlist equal to
+the RTL and `make gate` runs the netlist in the simulator. `make
+test-default-table` runs the default memory table and `make repair-rate` the
+10,000-map repair rate. None of these runs in CI. The layout's settings and
+the constraints are in `syn/`. The tools that run each step, with their
+versions, are listed in `tools/README.rst`.
