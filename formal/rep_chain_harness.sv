@@ -1,6 +1,7 @@
 // Power-on load into a modelled repair chain against a decoder of its own, at a small size.
 module rep_chain_harness
   import shk_pkg::*;
+  import rep_parse_formal_pkg::*;
 #(
   localparam int unsigned MEMS = 3,
   localparam int unsigned FUSE_WORDS = 2
@@ -358,25 +359,6 @@ module rep_chain_harness
   localparam logic [2:0] MODE_PARSE = 3'd1;
   localparam logic [2:0] MODE_CHAIN = 3'd2;
   localparam logic [2:0] MODE_IDLE = 3'd3;
-  localparam logic [2:0] PARSE_START = 3'd0;
-  localparam logic [2:0] PARSE_INDEX = 3'd1;
-  localparam logic [2:0] PARSE_ENABLES = 3'd2;
-  localparam logic [2:0] PARSE_BODY = 3'd3;
-  localparam logic [2:0] PARSE_END = 3'd4;
-  localparam logic [2:0] PARSE_ERROR = 3'd5;
-
-  function automatic logic [7:0] crc_feed(input logic [7:0] crc, input logic [7:0] received,
-                                          input logic [5:0] count);
-    logic feedback;
-    for (int k = 7; k >= 0; k--) begin
-      if (k < int'(count)) begin
-        feedback = crc[7] ^ received[k];
-        crc = {crc[6:0], 1'b0} ^ (feedback ? 8'h07 : 8'h00);
-      end
-    end
-    return crc;
-  endfunction
-
   logic [2:0] mode;
   logic [4:0] walk_mem;
   logic [2:0] walk_field;

@@ -1,6 +1,7 @@
 // Fuse record parser of the power-on load against a decoder of its own, on the small table.
 module rep_parse_harness
   import shk_pkg::*;
+  import rep_parse_formal_pkg::*;
 (
   input logic clk,
   input logic i_valid,
@@ -202,25 +203,6 @@ module rep_parse_harness
   // These tie the parser's state to the decoder's in every cycle, so the proof closes by
   // induction. Index and enables shift into the parser from the top, and its CRC has also
   // taken the CRC bits received so far.
-  localparam logic [2:0] PARSE_START = 3'd0;
-  localparam logic [2:0] PARSE_INDEX = 3'd1;
-  localparam logic [2:0] PARSE_ENABLES = 3'd2;
-  localparam logic [2:0] PARSE_BODY = 3'd3;
-  localparam logic [2:0] PARSE_END = 3'd4;
-  localparam logic [2:0] PARSE_ERROR = 3'd5;
-
-  function automatic logic [7:0] crc_feed(input logic [7:0] crc, input logic [7:0] received,
-                                          input logic [5:0] count);
-    logic feedback;
-    for (int k = 7; k >= 0; k--) begin
-      if (k < int'(count)) begin
-        feedback = crc[7] ^ received[k];
-        crc = {crc[6:0], 1'b0} ^ (feedback ? 8'h07 : 8'h00);
-      end
-    end
-    return crc;
-  endfunction
-
   logic parse_ok;
   logic [2:0] parse_state;
   logic [5:0] parse_count;
