@@ -9,7 +9,10 @@ serves redundancy analysis or a fail log. A repair chain runs through the 24
 collars' shadow repair registers, and a fuse manager loads and programs it from
 a 1,024-bit OTP. An in-system sequencer replays the tester's stream from system
 memory over AXI4, and APB4 registers give software its view. The TAP and the
-sequencer configure everything through one setup network.
+sequencer configure everything through one setup network. A logic BIST unit
+retests the cores with pseudo-random patterns, and a test-access lock keeps
+the TAP shut on a field device until the tester proves that it holds the
+device's key.
 
 This document is what is seen at the ports, in the setup network and in the
 registers. It is written so that the block can be verified from it alone.
@@ -46,6 +49,13 @@ Parameters and build options
    * - ``FIFO_DEPTH``
      - 8
      - Records per fault FIFO (2 to 15).
+   * - ``LBIST_EN``
+     - 1
+     - 0 removes the logic BIST and its core port multiplexers. Its three
+       slots stay in the setup network and never open.
+   * - ``AUTH_EN``
+     - 1
+     - 0 removes the test-access lock. The TAP is then always open.
    * - ``IDCODE``
      - ``32'h1535_0001``
      - The TAP's IDCODE value. The integrator sets the manufacturer field.
@@ -53,8 +63,9 @@ Parameters and build options
      - default table
      - The memory table (below).
 
-The build options read back in the global segment. Each combination of
-``IST_EN``, ``BIRA_EN`` and ``COMPARE_EN`` is a supported build.
+``IST_EN``, ``BIRA_EN`` and ``COMPARE_EN`` read back in the global segment,
+and every option reads back in the ``BUILD`` register. Each combination of
+the five options is a supported build.
 
 Memory table
 ~~~~~~~~~~~~
@@ -284,6 +295,9 @@ Each port is an array of eight, one entry per node and core.
      - 1
      - Capture acknowledge from the clock controller.
 
+Each core's outputs come from its node, or from the logic BIST while a run
+owns the core (see Logic BIST).
+
 Memories
 ~~~~~~~~
 
@@ -394,6 +408,42 @@ OTP
      - 32
      - Read data.
 
+Test-access lock
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_auth_enable``
+     - in
+     - 1
+     - Static. 1 locks the TAP after reset, 0 leaves it always open.
+   * - ``i_auth_key``
+     - in
+     - 128
+     - Static device key.
+   * - ``i_auth_id``
+     - in
+     - 64
+     - Static device identity, readable while locked.
+   * - ``o_auth_nonce_req``
+     - out
+     - 1
+     - Request for a nonce from the random source.
+   * - ``i_auth_nonce_valid``
+     - in
+     - 1
+     - ``i_auth_nonce`` is valid. The nonce is taken at the end of a cycle in
+       which both this and ``o_auth_nonce_req`` are high.
+   * - ``i_auth_nonce``
+     - in
+     - 64
+     - Random nonce.
+
 AXI4 manager
 ~~~~~~~~~~~~
 
@@ -426,18 +476,22 @@ Resets
   outputs low, and test-bus words are ignored.
 - Every core output is low, every macro enable is low and ``o_mem_ready`` is
   low for all memories, from the first rising edge that samples the reset.
-- ``o_otp_req`` is low.
+- ``o_otp_req`` and ``o_auth_nonce_req`` are low.
 
 When ``i_rst_n`` rises, every SIB is closed, every configuration field holds
 its reset value, the pin-bus enable is 0, every shadow register is 0, and the
 fuse load starts on its own. Memories are held (``o_mem_ready`` low) until the
-load ends.
+load ends. A logic BIST run ends, and the test-access lock takes its state
+from ``i_auth_enable``.
 
 ``i_trst_n`` alone resets the TAP controller to Test-Logic-Reset, its
 instruction register to IDCODE and the pin-bus enable to 0. Because the TAP
 then owns nothing, the setup network changes master and every SIB closes. It
-touches neither the configuration, nor the nodes, the BIST, the repair chain
-nor the fuse load. ``i_trst_n`` is synchronized in ``clk`` by two flops, so the
+touches neither the configuration, nor the nodes, the BIST, the logic BIST,
+the lock state nor a running fuse load. If the repair-chain SIB was open,
+its closing restarts the fuse load (see Locks). This is a change from release
+1.0, where the shadow registers were left as the interrupted scan had shifted
+them. ``i_trst_n`` is synchronized in ``clk`` by two flops, so the
 TAP leaves reset two to three cycles after ``i_trst_n`` rises. TCK edges are
 ignored while the synchronized TAP reset is low, and until ``i_rst_n`` has
 been sampled high.
@@ -489,6 +543,9 @@ The instruction register has 4 bits and captures ``0101``.
      - PINBUS
      - 1 bit, the pin-bus enable. Capture-DR loads its value, and Update-DR
        writes it.
+   * - ``1010``
+     - AUTH
+     - 72 bits, the test-access lock (see Test-access lock)
    * - ``1111``
      - BYPASS
      - 1 bit, captures 0
@@ -499,10 +556,13 @@ The instruction register has 4 bits and captures ``0101``.
 Ownership
 ~~~~~~~~~
 
-The TAP owns the setup network while its instruction is SETUP or PINBUS, or
-while the pin-bus enable is 1. Words on the test-bus pins are taken only while
-the pin-bus enable is 1. The pin-bus enable is cleared by ``i_rst_n``,
-``i_trst_n`` and Test-Logic-Reset.
+The TAP owns the setup network while it is open and its instruction is SETUP
+or PINBUS, or while it is open and the pin-bus enable is 1. Words on the
+test-bus pins are taken only while the TAP is open and the pin-bus enable is
+1. The pin-bus enable is cleared by ``i_rst_n``, ``i_trst_n``,
+Test-Logic-Reset and every entry into the locked state. While the TAP is
+locked, SETUP and PINBUS act as BYPASS (1 bit, captures 0), so the pin-bus
+enable cannot be set.
 
 Setup network
 -------------
@@ -552,7 +612,10 @@ by its segment while the SIB is open. Positions count from TDO. After Capture-DR
 the first bit out of TDO is position 0, and after ``L`` shifts the first bit
 shifted in sits at position 0. A field of a segment has its LSB nearest TDO.
 
-With every SIB closed the path is 80 bits, one per slot, in the order below.
+With every SIB closed the path is 83 bits, one per slot, in the order below.
+Release 1.0 had 80 slots. Slots 80 to 82 were appended for the logic BIST, in
+every build, so a program written for release 1.0 must add three bits for
+their SIBs at the TDI end of every scan.
 
 .. list-table:: Slots, from TDO
    :header-rows: 1
@@ -596,11 +659,20 @@ With every SIB closed the path is 80 bits, one per slot, in the order below.
    * - 79
      - repair chain
      - 832 (default table)
+   * - 80
+     - logic BIST configuration
+     - 80
+   * - 81
+     - logic BIST status
+     - 29
+   * - 82
+     - logic BIST signatures
+     - 256
 
-For example, with only slot 1 open the path is 126 bits: position 0 is the
+For example, with only slot 1 open the path is 129 bits: position 0 is the
 global SIB, position 1 is slot 1's SIB, positions 2 to 47 are node 0's
-configuration (bit 0 at position 2), and positions 48 to 125 are the SIBs of
-slots 2 to 79.
+configuration (bit 0 at position 2), and positions 48 to 128 are the SIBs of
+slots 2 to 82.
 
 Locks
 ~~~~~
@@ -612,6 +684,18 @@ collars' shadow registers until their results are final, and the lock keeps
 the chain from shifting under them. While locked it captures 0 and ignores a 1 at Update-DR. While it is open, a
 March start is refused, Apply and Program are refused, and every memory is
 blocked from the system (``o_mem_ready`` low).
+
+When the repair-chain SIB closes other than at Update-DR, because the network
+changes master (``i_trst_n``, Test-Logic-Reset, a relock of the TAP, the end
+or abort of a sequence), the scan may have stopped part-way and left every
+shadow register shifted. The fuse load then restarts in the next cycle, as
+after ``i_rst_n``, and every memory stays held until it ends. The restarted
+load clears the ``unfused`` bits like the power-on load, because the shadow
+registers then hold the fuse content.
+
+The logic BIST signature SIB (slot 82) is locked while a logic BIST run is
+busy and in the Update-DR cycle of a logic BIST start command. With
+``LBIST_EN`` = 0 the SIBs of slots 80 to 82 are always locked.
 
 Global segment
 ~~~~~~~~~~~~~~
@@ -1513,9 +1597,16 @@ is the position where parsing ended, which after an error is the first bit of
 the bad record. ``i_rst_n`` during the load restarts it,
 and ``i_trst_n`` has no effect on it.
 
+A load also runs again when the repair-chain SIB is closed by a change of
+master (see Locks). It then starts in the cycle after the SIB closes, which
+counts as its cycle 0, and behaves as the power-on load: ``load_busy`` is 1
+and ``load_done`` 0 until it ends, ``load_error`` and ``fuse_used`` take its
+outcome, the ``unfused`` bits clear, every memory is held until it ends and
+``fuse_done`` is set when it ends.
+
 We count the load from the first cycle in which ``i_rst_n`` is high (cycle 0).
 ``load_busy`` is 1 from cycle 0 until the load ends, when ``load_done`` rises
-and stays 1 until the next reset. ``o_mem_ready`` of an idle memory rises by
+and stays 1 until the next reset or restarted load. ``o_mem_ready`` of an idle memory rises by
 cycle 2,000 at the latest, whatever the fuse holds and with OTP read latencies
 up to 8 cycles. A system request in the first cycle with ``o_mem_ready`` high
 is taken.
@@ -1635,7 +1726,7 @@ Commands
      - none
    * - ``4``
      - WAIT_DONE
-     - bits 26:24 controller mask, bits 23:0 timeout cycles
+     - bit 27 logic BIST, bits 26:24 controller mask, bits 23:0 timeout cycles
      - none
 
 - **SCAN** performs Capture-DR, ``n`` shifts and Update-DR on the setup
@@ -1650,9 +1741,12 @@ Commands
   register, ``latency`` cycles after it entered the input register.
 - **WAIT** of ``c`` cycles lasts ``c + 1`` cycles, its own included (0 allowed).
 - **WAIT_DONE** waits until every selected controller is not busy, has
-  ``done`` set and has ``analysis_busy`` 0. The condition is checked in
+  ``done`` set and has ``analysis_busy`` 0, and, with bit 27 set, the logic
+  BIST is not busy and has ``done`` set. The condition is checked in
   ``timeout + 1`` consecutive cycles, and the run ends with error 4 if it held
-  in none of them. A mask of 0 ends the wait at once.
+  in none of them. A mask of 0 in bits 27:24 ends the wait at once. The
+  longest logic BIST run is far longer than the largest timeout, so a program
+  puts WAITs before the WAIT_DONE of a long run.
 - An opcode from 5 to 15, a SCAN with ``n`` = 0 and a PLAY with ``m`` = 0 are
   unknown commands.
 
@@ -1735,6 +1829,371 @@ dropped, and the count in word 0 is the number of recorded words written. If
 the write of word 0 or 1 itself gets an error response, ``IST_STATUS`` shows
 error 2.
 
+Logic BIST
+----------
+
+The logic BIST tests the cores without stored patterns. One pseudo-random
+pattern generator (PRPG) feeds the 16 scan channels of every selected core, and
+one multiple-input signature register (MISR) per core compacts that core's scan
+outputs. Software or the tester compares each signature with its golden value,
+because the block stores no expected signatures. The unit is configured,
+started and read through slots 80 to 82 of the setup network.
+
+Configuration segment
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Description
+   * - 31:0
+     - ``seed``
+     - 0
+     - Initial PRPG state. A seed of 0 is refused at start.
+   * - 47:32
+     - ``length``
+     - 0
+     - ``L - 1``, shifts per load (L = 1 to 65,536)
+   * - 63:48
+     - ``patterns``
+     - 0
+     - ``N - 1``, patterns per run (N = 1 to 65,536)
+   * - 71:64
+     - ``window``
+     - 0
+     - Capture window in cycles, counted from the end of a load
+   * - 79:72
+     - ``cores``
+     - 0
+     - Core mask, bit ``n`` selects core ``n``
+
+Status segment
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - ``start``
+     - Command. A 1 at Update-DR starts a run.
+   * - 1
+     - ``busy``
+     - A run is in progress.
+   * - 2
+     - ``done``
+     - The last run ended. Cleared when a run starts.
+   * - 3
+     - ``refused``
+     - The last start was refused. Cleared by an accepted start.
+   * - 11:4
+     - ``overrun``
+     - Per core, sticky until the next accepted start. The core missed its
+       capture window and ended the run.
+   * - 28:12
+     - ``loads``
+     - Loads completed in the current or last run, 0 to ``N + 1``.
+
+Signature segment
+~~~~~~~~~~~~~~~~~
+
+The signature segment (slot 82) is the eight MISRs in series, 256 bits,
+shifted in place like the repair chain. Position 0 is bit 0 of core 0's MISR,
+and bits ``32n + 31`` to ``32n`` of the segment are core ``n``'s MISR. Reading
+the signatures therefore also replaces them with the bits shifted in. The SIB
+of slot 82 is locked while ``busy`` is 1 and in the Update-DR cycle of any
+start command, so the signatures never shift during a run.
+
+Stimulus
+~~~~~~~~
+
+The PRPG is a 32-bit register ``p``. An accepted start loads ``p`` with
+``seed``, and every shift of the run advances it by one step:
+
+``p' = ((p << 1) & 0xFFFFFFFF) ^ (p[31] ? 0x00400007 : 0)``
+
+which is the polynomial ``x^32 + x^22 + x^2 + x + 1``. The phase shifter gives
+channel ``i`` (i = 0 to 15) the bit ``p[i] ^ p[i + 7] ^ p[i + 16]``. Shift
+``s`` of a run (counted from 0 over all its loads) carries the phase shifter's
+output of the state after ``s`` steps from the seed on ``o_core_scan_in`` of
+every selected core.
+
+Response
+~~~~~~~~
+
+Each core has a 32-bit MISR ``m``. An accepted start clears all eight. In each
+shift of loads 2 to ``N + 1`` the MISR of each selected core takes the 16-bit
+``d = i_core_scan_out[n]`` of that cycle, the chain outputs before the shift:
+
+``m' = ((m << 1) & 0xFFFFFFFF) ^ (m[31] ? 0x00400007 : 0) ^ d``
+
+with channel ``i`` in bit ``i`` of ``d``. The first load's scan-out is the
+chains' unknown content from before the run, so it is never compacted. The
+last load unloads the last capture. All 16 inputs are compacted, so the
+integration must drive unused ``i_core_scan_out`` channels of a core to a
+constant. The MISRs of cores that are not selected stay 0.
+
+Run
+~~~
+
+A run is ``N + 1`` loads of ``L`` shifts, one shift per cycle, with a capture
+between each pair of loads. Let the start command act at Update-DR in cycle
+``u``. Then:
+
+- From cycle ``u + 1``, ``busy`` is 1 and the unit owns the core ports of the
+  selected cores. Its outputs are low in that cycle.
+- Load ``k`` (k = 1 to ``N + 1``) shifts in cycles ``s_k`` to ``s_k + L - 1``,
+  with ``s_1 = u + 2``. In these cycles ``o_core_scan_en`` and
+  ``o_core_shift_en`` are high on every selected core. Let ``e_k = s_k + L``,
+  the first cycle after the load.
+- After load ``k`` (k up to ``N``) comes the capture. From cycle ``e_k``,
+  ``o_core_scan_en`` and ``o_core_shift_en`` are low. Let ``f_k`` be the first
+  cycle, ``e_k`` or later, by which the unit has seen every selected core's
+  acknowledge low in some cycle from ``e_k`` on. Every selected request rises
+  in cycle ``R_k = f_k + 1``. Let ``A_kn`` be the first cycle, ``R_k`` or
+  later, in which the unit sees core ``n``'s acknowledge high. Core ``n``'s
+  request falls in cycle ``A_kn + 1``, and the next load starts in cycle
+  ``s_(k+1) = 1 + max(A_kn)`` over the selected cores.
+- The run ends in cycle ``e_(N+1)``: ``busy`` falls, ``done`` rises and every
+  core port returns to its node in that cycle.
+
+Each core captures exactly once between two loads. When the acknowledges
+respond in time, the run takes
+
+``T = e_(N+1) - u = 2 + (N + 1) L + sum over k = 1 to N of (2 + w_k + d_k)``
+
+cycles, with ``w_k = f_k - e_k`` (the wait for the acknowledges to be low,
+0 when they already are) and ``d_k = max(A_kn) - R_k`` (the slowest rising
+acknowledge). A clock controller that raises its acknowledge ``a`` cycles
+after it first sees the request has ``d_k = a``.
+
+Capture window and overrun
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each capture must finish within ``window`` cycles of the end of its load: a
+core has finished when ``A_kn <= e_k + window``. If a selected core has not
+finished by the end of cycle ``e_k + window``, the run ends with overrun. The
+``overrun`` bit of a core is set when the requests had risen and the core had
+not acknowledged, or when the requests had not risen and the core's
+acknowledge had not been seen low since ``e_k``. In cycle
+``e_k + window + 1`` every request is low, ``busy`` falls, ``done`` rises and
+every core port returns to its node. The run never waits longer, so an
+acknowledge stuck high or one that never rises cannot hang it. With ``window``
+below 2 every capture overruns.
+
+Start and refusal
+~~~~~~~~~~~~~~~~~
+
+A start while ``busy`` is 1 is ignored. A start is refused when ``cores`` is
+0, when ``seed`` is 0, or when any selected core's node has ``enable`` 1, has
+``busy`` 1, or drives ``o_core_scan_en``, ``o_core_shift_en`` or
+``o_core_capture_req`` high in the cycle of the start. The last case covers a
+node whose pattern set ended with an unacknowledged capture. A refused start
+sets ``refused`` and changes nothing else. An accepted start clears ``done``,
+``refused``, ``overrun``, ``loads`` and every MISR.
+
+Core ports
+~~~~~~~~~~
+
+Each core's ports are driven by its node, or by the logic BIST from the cycle
+after an accepted start up to the end of the run, for the selected cores
+only. The select is a register per core. Both sources hold
+``o_core_scan_en``, ``o_core_shift_en`` and ``o_core_capture_req`` low when a
+core changes hands, so no control output pulses at a switch. While the logic
+BIST owns a core, ``o_core_scan_in`` is meaningful only while
+``o_core_shift_en`` is high. ``i_core_scan_out`` and ``i_core_capture_ack``
+reach both the node and the logic BIST.
+
+While the logic BIST owns a core, that core's node must stay disabled. If the
+node is enabled anyway, its outputs do not reach the core, and its status and
+the words it returns are unspecified. The run and every signature are not
+affected. Scan tests of other cores and March runs can go on during a run.
+
+Configuration written during a run has unspecified effects on the run and
+the signatures, and none elsewhere.
+
+Resets
+~~~~~~
+
+``i_rst_n`` ends a run, returns every core to its node and clears the
+configuration, the status and every MISR. ``i_trst_n`` does not affect the
+logic BIST.
+
+Build without the logic BIST
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``LBIST_EN`` = 0 slots 80 to 82 remain in the path as SIBs that capture 0
+and never open, so the closed path has 83 bits in every build. Every core
+belongs to its node and ``LBIST_STATUS`` reads 0. A WAIT_DONE that selects
+the logic BIST never finds it done, so it ends with error 4.
+
+Test-access lock
+----------------
+
+The test-access lock keeps a field device's TAP from driving the setup
+network or the test bus until the tester proves that it holds the device's
+128-bit key. The tester takes a random challenge and answers with its
+encryption under PRESENT-128. The sequencer and APB are never locked, so the
+key-on self-test runs on a locked device.
+
+Lock states
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Code
+     - Meaning
+   * - open
+     - 0
+     - The TAP works as without the lock.
+   * - locked
+     - 1
+     - SETUP and PINBUS act as BYPASS. The TAP never owns the setup network,
+       and the input register never takes the pins.
+   * - locked out
+     - 2
+     - As locked, and every verify fails.
+
+After ``i_rst_n`` the state is locked when ``i_auth_enable`` is 1 and open
+when it is 0. ``i_auth_enable`` is static. While it is 0 the state is open,
+and verify and relock have no effect. ``i_trst_n`` and Test-Logic-Reset do not
+change the state, the failure count or the challenge.
+
+Transitions, with the failure count ``failures`` (0 to 3):
+
+- A verify that matches, in the locked state, opens the TAP and clears
+  ``failures``.
+- A verify that does not match, or finds no ready challenge, increments
+  ``failures``. At 3 the state becomes locked out, and it stays so until
+  ``i_rst_n``.
+- A relock, by the AUTH command or by ``AUTH_CTRL``, turns the open state
+  into locked. It leaves locked and locked out as they are.
+- A verify in the open state has no effect.
+- A relock in the Update-DR cycle of a verify wins. The state becomes or stays
+  locked, the challenge is consumed and ``failures`` does not change.
+
+Entering the locked state
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the cycle after the state leaves open, the pin-bus enable is 0 and the TAP
+owns nothing, whatever its instruction. If the TAP owned the setup network,
+this is a change of master, so every SIB closes. The input register takes the
+sequencer's words from then on. A sequence that owns the network is not
+affected.
+
+AUTH data register
+~~~~~~~~~~~~~~~~~~
+
+The AUTH instruction selects a 72-bit data register, position 0 nearest TDO.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Capture-DR
+     - Update-DR
+   * - 2:0
+     - ``command``
+     - 0
+     - The command below
+   * - 3
+     - ``ready``
+     - A challenge is ready.
+     - ignored
+   * - 5:4
+     - ``state``
+     - Lock state code
+     - ignored
+   * - 7:6
+     - ``failures``
+     - Failures in a row
+     - ignored
+   * - 71:8
+     - ``field``
+     - The challenge, or the identity (below)
+     - The response, for verify
+
+.. list-table:: Commands
+   :header-rows: 1
+
+   * - Code
+     - Command
+     - Action at Update-DR
+   * - 0
+     - none
+     - Nothing.
+   * - 1
+     - new challenge
+     - Discards any challenge, pending or ready, and requests a nonce.
+   * - 2
+     - read identity
+     - The following captures return ``i_auth_id`` in ``field``.
+   * - 3
+     - verify
+     - Compares ``field`` with the encrypted challenge (below).
+   * - 4
+     - relock
+     - Locks the TAP and discards any challenge.
+   * - 5 to 7
+     - none
+     - Nothing.
+
+``field`` captures ``i_auth_id`` after a read-identity command, until the next
+new-challenge, verify or relock command, and the challenge register otherwise.
+The challenge register is 0 after ``i_rst_n``. The register never captures the
+encrypted challenge, the key or any cipher state. The AUTH instruction and its
+data register work in every lock state.
+
+Challenge
+~~~~~~~~~
+
+A new-challenge command at Update-DR in cycle ``u`` raises
+``o_auth_nonce_req`` in cycle ``u + 1``. It stays high up to and including
+the first cycle ``t`` in which ``i_auth_nonce_valid`` is also high. The nonce
+``i_auth_nonce`` is taken at the end of cycle ``t``, and ``o_auth_nonce_req``
+is low from cycle ``t + 1``. ``i_auth_nonce_valid`` is ignored while the
+request is low. The nonce becomes the challenge, and the unit encrypts it
+under ``i_auth_key`` with PRESENT-128, one round per cycle. ``ready`` is 1
+from cycle ``t + 33``. Until the nonce arrives, ``ready`` stays 0 and the TAP,
+the sequencer and APB carry on as usual.
+
+The cipher is PRESENT with a 128-bit key, 31 rounds and the final key
+addition, as published. The challenge is the 64-bit plaintext, with bit 0 of
+``field`` as bit 0 of the cipher state, and ``i_auth_key`` is the key, with
+bit 127 as the key register's most significant bit.
+
+Verify
+~~~~~~
+
+A verify compares ``field`` with the encrypted challenge in its Update-DR
+cycle. It matches when a challenge is ready and the two are equal. Every
+verify with a ready challenge consumes it (``ready`` is 0 from the next cycle
+on), whether it matches or not, so each challenge allows one attempt. The new
+state, ``failures`` and ``ready`` hold from the cycle after Update-DR, so the
+next Capture-DR returns them.
+
+Resets
+~~~~~~
+
+``i_rst_n`` sets the state from ``i_auth_enable``, clears ``failures``,
+``ready``, the challenge register and the identity select, and drops
+``o_auth_nonce_req``.
+
+Build without the lock
+~~~~~~~~~~~~~~~~~~~~~~
+
+With ``AUTH_EN`` = 0 the TAP is always open, AUTH acts as BYPASS,
+``o_auth_nonce_req`` is 0, ``AUTH_STATUS`` reads 0 and ``AUTH_CTRL`` writes
+are ignored.
+
 APB registers
 -------------
 
@@ -1754,7 +2213,8 @@ gives this map to software.
    * - ``0x000``
      - ``BUILD``
      - RO
-     - 0 ``ist_en``, 1 ``bira_en``, 2 ``compare_en``, 15:8 ``latency``
+     - 0 ``ist_en``, 1 ``bira_en``, 2 ``compare_en``, 3 ``lbist_en``,
+       4 ``auth_en``, 15:8 ``latency``
    * - ``0x004``
      - ``IST_CTRL``
      - RW
@@ -1775,11 +2235,11 @@ gives this map to software.
    * - ``0x014``
      - ``IRQ_STATUS``
      - W1C
-     - 0 ``ist_done``, 1 ``bist_done``, 2 ``fuse_done``
+     - 0 ``ist_done``, 1 ``bist_done``, 2 ``fuse_done``, 3 ``lbist_done``
    * - ``0x018``
      - ``IRQ_ENABLE``
      - RW
-     - 2:0, one per status bit
+     - 3:0, one per status bit
    * - ``0x020``
      - ``FUSE_STATUS``
      - RO
@@ -1803,6 +2263,18 @@ gives this map to software.
      - ``NODE_STATUS``
      - RO
      - 7:0 ``fail``, 15:8 ``overrun``, 23:16 ``framing``, 31:24 ``split``
+   * - ``0x044``
+     - ``LBIST_STATUS``
+     - RO
+     - 0 ``busy``, 1 ``done``, 2 ``refused``, 15:8 ``overrun``
+   * - ``0x048``
+     - ``AUTH_STATUS``
+     - RO
+     - 1:0 ``state``, 3:2 ``failures``, 4 ``ready``
+   * - ``0x04C``
+     - ``AUTH_CTRL``
+     - WO
+     - 0 ``relock`` (write 1)
    * - ``0x080 + 4m``
      - ``REPAIR_STATUS[m]``
      - RO
@@ -1819,7 +2291,8 @@ gives this map to software.
 ``bist_done`` is set in the cycle after a controller's ``busy`` and
 ``analysis_busy`` are both 0 for the first time after a run, so its results are
 final. ``fuse_done`` is set when the load, Apply or Program ends, refused ones
-included. A write of 1 to an ``IRQ_STATUS`` bit clears it unless the hardware
+included. ``lbist_done`` is set in the cycle in which a logic BIST run ends
+(``busy`` falls) and in the cycle after a refused start. A write of 1 to an ``IRQ_STATUS`` bit clears it unless the hardware
 sets it in the same cycle. ``REPAIR_STATUS`` reads the analysis result of the
 memory's slot, status 3 with ``BIRA_EN`` = 0. Writes to read-only registers are
 ignored and reads of write-only registers return 0, without error.
@@ -1865,7 +2338,7 @@ Contention
    * - Pin-bus enable set while the sequencer plays
      - The sequence ends with error 5 and the input register takes the pins.
    * - ``i_trst_n`` during the fuse load
-     - No effect on the load.
+     - No effect on the load. The chain SIB cannot be open then.
    * - March start while the controller's ``analysis_busy`` is 1
      - Refused, ``refused`` set.
    * - Apply while any ``analysis_busy`` is 1
@@ -1881,6 +2354,33 @@ Contention
      - The record's result wins.
    * - Sequencer start while ``lock`` is 1 and the TAP owns the network
      - Error 6.
+   * - Logic BIST start while a selected core's node is enabled, busy or
+       drives a core control output high, or with ``cores`` or ``seed`` 0
+     - Refused, ``refused`` set.
+   * - Logic BIST start while a run is busy
+     - Ignored.
+   * - Node enabled while the logic BIST owns its core
+     - The node's outputs do not reach the core, and its status and returned
+       words are unspecified. The run is not affected.
+   * - Scan stream on other cores, or a March, during a logic BIST run
+     - Both go on, neither affects the other.
+   * - Signature SIB opened while a logic BIST run is busy
+     - Refused. The SIB stays closed and reads back closed.
+   * - Relock (AUTH command or ``AUTH_CTRL``) in the Update-DR cycle of a
+       verify
+     - The relock wins. The TAP is locked, the challenge consumed, and
+       ``failures`` unchanged.
+   * - Relock or lock-out while the TAP owns the network or the pin bus
+       streams
+     - The pin-bus enable clears, the TAP owns nothing from the next cycle,
+       every SIB closes and the pins are ignored.
+   * - Relock while a sequence owns the network
+     - The sequence goes on.
+   * - Repair-chain SIB closed by a change of master (``i_trst_n``,
+       Test-Logic-Reset, relock, end or abort of a sequence)
+     - The fuse load restarts, and every memory is held until it ends.
+   * - New challenge while a nonce is pending, being encrypted or ready
+     - The old challenge is discarded and a new nonce requested.
 
 Analysis engine unit
 --------------------

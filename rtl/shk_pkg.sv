@@ -35,6 +35,7 @@ package shk_pkg;
   localparam logic [IR_W-1:0] IR_IDCODE = 4'b0001;
   localparam logic [IR_W-1:0] IR_SETUP = 4'b1000;
   localparam logic [IR_W-1:0] IR_PINBUS = 4'b1001;
+  localparam logic [IR_W-1:0] IR_AUTH = 4'b1010;
   localparam logic [IR_W-1:0] IR_BYPASS = 4'b1111;
   localparam logic [IR_W-1:0] IR_CAPTURE = 4'b0101;
   localparam logic [31:0] IDCODE_DEFAULT = 32'h1535_0001;
@@ -51,6 +52,59 @@ package shk_pkg;
   localparam logic [1:0] OP_START = 2'b01;
   localparam logic [1:0] OP_CAPTURE = 2'b10;
   localparam logic [1:0] OP_END = 2'b11;
+
+  // LOGIC BIST
+  // PRPG and MISRs step as left-shifting Galois registers on x^32 + x^22 + x^2 + x + 1.
+  localparam int unsigned PRPG_W = 32;
+  localparam int unsigned MISR_W = 32;
+  localparam logic [PRPG_W-1:0] PRPG_POLY = 32'h0040_0007;
+  localparam logic [MISR_W-1:0] MISR_POLY = 32'h0040_0007;
+  localparam int unsigned PHASE_TAP_1 = 7;  // channel i is p[i] ^ p[i + 7] ^ p[i + 16]
+  localparam int unsigned PHASE_TAP_2 = 16;
+  localparam int unsigned LBIST_LOADS_W = 17;  // loads 0 to N + 1, N up to 65,536
+
+  typedef struct packed {
+    logic [NUM_NODES-1:0] cores;
+    logic [WINDOW_W-1:0] window;
+    logic [15:0] patterns;  // N - 1
+    logic [15:0] length;  // L - 1
+    logic [PRPG_W-1:0] seed;
+  } lbist_cfg_t;
+
+  typedef struct packed {
+    logic [LBIST_LOADS_W-1:0] loads;
+    logic [NUM_NODES-1:0] overrun;
+    logic refused;
+    logic done;
+    logic busy;
+  } lbist_status_t;
+
+  // TEST-ACCESS LOCK
+  localparam int unsigned AUTH_KEY_W = 128;
+  localparam int unsigned AUTH_BLOCK_W = 64;
+  localparam int unsigned AUTH_ROUNDS = 31;
+  localparam int unsigned AUTH_CMD_W = 3;
+  localparam int unsigned AUTH_DR_W = AUTH_CMD_W + 1 + 2 + 2 + AUTH_BLOCK_W;
+
+  typedef enum logic [AUTH_CMD_W-1:0] {
+    AUTH_NONE = 3'd0,
+    AUTH_CHALLENGE = 3'd1,
+    AUTH_IDENTITY = 3'd2,
+    AUTH_VERIFY = 3'd3,
+    AUTH_RELOCK = 3'd4
+  } auth_cmd_e;
+
+  typedef enum logic [1:0] {
+    LOCK_OPEN = 2'd0,
+    LOCK_LOCKED = 2'd1,
+    LOCK_OUT = 2'd2
+  } lock_state_e;
+
+  typedef struct packed {
+    logic ready;
+    logic [1:0] failures;
+    lock_state_e state;
+  } auth_status_t;
 
   // MARCH MICROCODE
   localparam int unsigned NUM_ELEMENTS = 16;
@@ -108,7 +162,10 @@ package shk_pkg;
   localparam int unsigned SEG_LOADER_CFG = SEG_CTRL_BASE + NUM_CTRLS * SEGS_PER_CTRL;
   localparam int unsigned SEG_LOADER_STATUS = SEG_LOADER_CFG + 1;
   localparam int unsigned SEG_CHAIN = SEG_LOADER_CFG + 2;
-  localparam int unsigned NUM_SEGS = SEG_CHAIN + 1;
+  localparam int unsigned SEG_LBIST_CFG = SEG_CHAIN + 1;
+  localparam int unsigned SEG_LBIST_STATUS = SEG_CHAIN + 2;
+  localparam int unsigned SEG_LBIST_SIG = SEG_CHAIN + 3;
+  localparam int unsigned NUM_SEGS = SEG_LBIST_SIG + 1;
 
   function automatic int unsigned seg_node_cfg(input int unsigned node);
     return SEG_NODE_BASE + 2 * node;
@@ -144,6 +201,9 @@ package shk_pkg;
   localparam int unsigned COL_STATUS_W = 2;
   localparam int unsigned LOADER_CFG_W = 1;
   localparam int unsigned LOADER_STATUS_W = 11 + 11 + NUM_MEMS;
+  localparam int unsigned LBIST_CFG_W = PRPG_W + 16 + 16 + WINDOW_W + NUM_NODES;
+  localparam int unsigned LBIST_STATUS_W = 1 + 1 + 1 + 1 + NUM_NODES + LBIST_LOADS_W;
+  localparam int unsigned LBIST_SIG_W = NUM_NODES * MISR_W;
 
   // TEST BUS
   typedef struct packed {
