@@ -52,6 +52,7 @@ module node_harness
     .i_bus(i_bus),
     .o_bus(bus_out),
     .o_enable(),
+    .o_busy(),
     .o_scan_in(scan_in),
     .o_scan_en(scan_en),
     .o_shift_en(shift_en),

@@ -96,6 +96,7 @@ module rep_chain_harness
     .o_chain_si(chain_si),
     .i_chain_so(chain_r[0]),
     .i_shadow('0),
+    .i_reload(1'b0),
     .o_chain_busy(),
     .o_load_hold(),
     .o_loader_owns(),

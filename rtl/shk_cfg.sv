@@ -22,7 +22,8 @@ module shk_cfg
   output logic [NUM_SEGS-1:0] o_seg_sel,
   output logic [NUM_SEGS-1:0] o_seg_si,
   input  logic [NUM_SEGS-1:0] i_seg_so,
-  input  logic i_chain_lock,
+  input  logic [NUM_SEGS-1:0] i_seg_lock,  // per slot, capture 0 and stay closed
+  output logic o_chain_dropped,  // the chain SIB closes on a change of master
 
   // global segment
   input  logic [LATENCY_W-1:0] i_latency,
@@ -38,6 +39,12 @@ module shk_cfg
   localparam logic [GLOBAL_SEG_W-1:0] GLOBAL_RO_MASK = {
     {BUILD_W{1'b1}}, {LATENCY_W{1'b1}}, LATENCY_LSB'(0)
   };
+
+  // Only these SIBs can be locked. The other lock bits are tied low outside, and leaving
+  // them out saves two gates a slot, because the unit boundary is kept in synthesis.
+  localparam logic [NUM_SEGS-1:0] LOCKABLE = (NUM_SEGS'(1) << SEG_CHAIN)
+      | (NUM_SEGS'(1) << SEG_LBIST_CFG) | (NUM_SEGS'(1) << SEG_LBIST_STATUS)
+      | (NUM_SEGS'(1) << SEG_LBIST_SIG);
 
   typedef enum logic [1:0] {
     OWNER_NONE = 2'd0,
@@ -101,8 +108,8 @@ module shk_cfg
       assign hosted_so = i_seg_so[k];
     end
 
-    if (k == SEG_CHAIN) begin : g_lock
-      assign lock = i_chain_lock;
+    if (LOCKABLE[k]) begin : g_lock
+      assign lock = i_seg_lock[k];
     end else begin : g_free
       assign lock = 1'b0;
     end
@@ -125,6 +132,10 @@ module shk_cfg
   assign o_seg_sel = sib_open;
   assign o_tap_tdo = sib_so[SEG_GLOBAL];
   assign o_ist_tdo = sib_so[SEG_GLOBAL];
+
+  // A scan cut off by a change of master can leave the shadow registers part-shifted, so
+  // the fuse manager reloads them.
+  assign o_chain_dropped = owner_change & sib_open[SEG_CHAIN];
 
   // GLOBAL SEGMENT
   logic [GLOBAL_SEG_W-1:0] global_value;
@@ -164,7 +175,23 @@ module shk_cfg
     owner_change |=> (o_seg_sel == '0));
 
   a_chain_locked_closed : assert property (@(posedge clk) disable iff (!i_rst_n)
-    i_chain_lock |=> !$rose(o_seg_sel[SEG_CHAIN]));
+    i_seg_lock[SEG_CHAIN] |=> !$rose(o_seg_sel[SEG_CHAIN]));
+
+  a_lock_in_lockable : assert property (@(posedge clk) disable iff (!i_rst_n)
+    (i_seg_lock & ~LOCKABLE) == '0);
+
+  a_locked_closed : assert property (@(posedge clk) disable iff (!i_rst_n)
+    ($past(i_seg_lock) & ~$past(o_seg_sel) & o_seg_sel) == '0);
+
+  a_chain_dropped_closes : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_chain_dropped |=> !o_seg_sel[SEG_CHAIN]);
+
+  a_chain_closed_by_update : assert property (@(posedge clk) disable iff (!i_rst_n)
+    $fell(o_seg_sel[SEG_CHAIN])
+    |-> $past(o_chain_dropped) || $past(o_scan_ctl.update) || $past(!i_rst_n));
+
+  a_chain_dropped_pulse : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_chain_dropped |=> !o_chain_dropped);
 
   a_global_write_in_path : assert property (@(posedge clk) disable iff (!i_rst_n)
     global_written |-> o_seg_sel[SEG_GLOBAL]);

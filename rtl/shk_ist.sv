@@ -55,6 +55,10 @@ module shk_ist
   input  logic [NUM_CTRLS-1:0] i_ctrl_done,
   input  logic [NUM_CTRLS-1:0] i_analysis_busy,
 
+  // logic BIST
+  input  logic i_lbist_busy,
+  input  logic i_lbist_done,
+
   // registers
   input  logic i_start,
   input  logic i_lock,
@@ -84,6 +88,7 @@ module shk_ist
   localparam int unsigned PLAY_WORDS_W = 24;
   localparam int unsigned WAIT_CYCLES_W = 28;
   localparam int unsigned MASK_LSB = 24;
+  localparam int unsigned LBIST_BIT = 27;
   localparam int unsigned TIMEOUT_W = 24;
 
   typedef enum logic [3:0] {
@@ -214,6 +219,7 @@ module shk_ist
   logic [ARGUMENT_W-1:0] count_nxt;
   logic record_r;
   logic [NUM_CTRLS-1:0] mask_r;
+  logic lbist_r;  // WAIT_DONE selects the logic BIST
   logic high_half_r;
   logic [BIT_INDEX_W-1:0] bit_index_r;
   logic [AXI_DATA_W-1:0] shift_r;
@@ -225,6 +231,8 @@ module shk_ist
   logic word_end;
   logic scan_stall;
   logic ctrls_ready;
+  logic lbist_ready;
+  logic wait_ready;
   logic [SCAN_BITS_W-1:0] scan_bits;
   logic [PLAY_WORDS_W-1:0] play_words;
   logic [SCAN_BITS_W:0] scan_round;
@@ -241,6 +249,8 @@ module shk_ist
   assign word_end = (bit_index_r == '1);
   assign scan_stall = record_r & write_full;
   assign ctrls_ready = &(~mask_r | (~i_ctrl_busy & i_ctrl_done & ~i_analysis_busy));
+  assign lbist_ready = ~lbist_r | (~i_lbist_busy & i_lbist_done);
+  assign wait_ready = ctrls_ready & lbist_ready;
   assign record_word = shift_nxt;
   assign recording = record_r & ((cmd_r == CMD_SCAN_LOAD) | (cmd_r == CMD_SCAN_SHIFT)
       | (cmd_r == CMD_SCAN_ALIGN));
@@ -383,7 +393,7 @@ module shk_ist
       end
 
       CMD_WAIT_DONE: begin
-        if (ctrls_ready) begin
+        if (wait_ready) begin
           cmd_nxt = CMD_HEADER;
         end else if (count_r == '0) begin
           stop = 1'b1;
@@ -404,6 +414,7 @@ module shk_ist
       bit_index_r <= '0;
       record_r <= 1'b0;
       mask_r <= '0;
+      lbist_r <= 1'b0;
       drain_r <= '0;
     end else begin
       if (run_r != RUN_COMMANDS) begin
@@ -418,6 +429,7 @@ module shk_ist
         high_half_r <= 1'b0;
         record_r <= head[RECORD_BIT] & (opcode == OPCODE_SCAN);
         mask_r <= head[MASK_LSB+:NUM_CTRLS];
+        lbist_r <= head[LBIST_BIT];
       end else if (o_bus.valid) begin
         high_half_r <= ~high_half_r;
       end
@@ -614,6 +626,10 @@ module shk_ist
 
   a_done_set_single : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_done_set |=> !o_done_set && o_done && !o_busy);
+
+  a_wait_done_lbist : assert property (@(posedge clk) disable iff (!i_rst_n)
+    cmd_r == CMD_WAIT_DONE && lbist_r && (i_lbist_busy || !i_lbist_done)
+    |=> cmd_r != CMD_HEADER);
 
   a_record_push_room : assert property (@(posedge clk) disable iff (!i_rst_n)
     write_push |-> !write_full);

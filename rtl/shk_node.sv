@@ -17,6 +17,7 @@ module shk_node
   input  bus_word_t           i_bus,
   output bus_word_t           o_bus,
   output logic                o_enable,
+  output logic                o_busy,
   output logic [CHANNELS-1:0] o_scan_in,
   output logic                o_scan_en,
   output logic                o_shift_en,
@@ -498,6 +499,7 @@ module shk_node
   // OUTPUTS
   assign o_bus = out_r;
   assign o_enable = cfg.enable;
+  assign o_busy = status.busy;
   assign o_scan_in = scan_in_r;
   assign o_scan_en = scan_en_r;
   assign o_shift_en = shift_r;
@@ -508,9 +510,11 @@ module shk_node
   assign o_split = split_r;
 
   // ASSERTIONS
+  // The configuration shifts in place while its SIB is open, so the window and the
+  // handshake may change under the checks until the write ends the handshake.
   logic assert_off;
 
-  assign assert_off = !i_rst_n || cfg_written || framing_r;
+  assign assert_off = !i_rst_n || cfg_written || framing_r || i_cfg_sel;
 
   a_request_held : assert property (@(posedge clk) disable iff (assert_off)
     request_r && !i_capture_ack |=> request_r);
@@ -530,7 +534,7 @@ module shk_node
   a_request_after_ack_low : assert property (@(posedge clk) disable iff (assert_off)
     $rose(request_r) |-> !$past(i_capture_ack));
 
-  a_wait_in_window : assert property (@(posedge clk) disable iff (!i_rst_n)
+  a_wait_in_window : assert property (@(posedge clk) disable iff (assert_off)
     request_r |-> wait_r <= cfg.window);
 
   a_word_index_in_slice : assert property (@(posedge clk) disable iff (!i_rst_n)

@@ -4,7 +4,9 @@ module shk_regs
 #(
   parameter bit IST_EN = 1'b1,
   parameter bit BIRA_EN = 1'b1,
-  parameter bit COMPARE_EN = 1'b1
+  parameter bit COMPARE_EN = 1'b1,
+  parameter bit LBIST_EN = 1'b1,
+  parameter bit AUTH_EN = 1'b1
 ) (
   input  logic clk,
   input  logic i_rst_n,
@@ -63,7 +65,15 @@ module shk_regs
   input  record_t [NUM_CTRLS-1:0] i_log_head,
   input  logic [NUM_CTRLS-1:0] i_log_head_valid,
   input  logic [NUM_CTRLS-1:0][3:0] i_log_count,
-  output logic [NUM_CTRLS-1:0] o_log_pop  // one cycle
+  output logic [NUM_CTRLS-1:0] o_log_pop,  // one cycle
+
+  // logic BIST
+  input  lbist_status_t i_lbist_status,
+  input  logic i_lbist_done_set,
+
+  // test-access lock
+  input  auth_status_t i_auth_status,
+  output logic o_auth_relock  // one cycle
 );
 
   // REGISTER MAP
@@ -79,6 +89,9 @@ module shk_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_UNFUSED = 12'h028;
   localparam logic [APB_ADDR_W-1:0] ADDR_BIST_STATUS = 12'h030;  // + 4c
   localparam logic [APB_ADDR_W-1:0] ADDR_NODE_STATUS = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LBIST_STATUS = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] ADDR_AUTH_STATUS = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] ADDR_AUTH_CTRL = 12'h04C;
   localparam logic [APB_ADDR_W-1:0] ADDR_REPAIR_STATUS = 12'h080;  // + 4m
   localparam logic [APB_ADDR_W-1:0] ADDR_FAILLOG = 12'h100;  // head + 8c, pop + 8c + 4
 
@@ -94,7 +107,8 @@ module shk_regs
   localparam int unsigned IRQ_IST = 0;
   localparam int unsigned IRQ_BIST = 1;
   localparam int unsigned IRQ_FUSE = 2;
-  localparam int unsigned IRQ_W = 3;
+  localparam int unsigned IRQ_LBIST = 3;
+  localparam int unsigned IRQ_W = 4;
 
   localparam logic [7:0] FUSE_KEY = 8'hA5;
   localparam int unsigned POP_BIT = 0;
@@ -103,7 +117,9 @@ module shk_regs
   typedef struct packed {
     logic [15:0] reserved_16;
     logic [LATENCY_W-1:0] latency;
-    logic [4:0] reserved_3;
+    logic [2:0] reserved_5;
+    logic auth_en;
+    logic lbist_en;
     logic compare_en;
     logic bira_en;
     logic ist_en;
@@ -158,6 +174,25 @@ module shk_regs
     logic [NUM_NODES-1:0] overrun;
     logic [NUM_NODES-1:0] fail;
   } node_status_reg_t;
+
+  typedef struct packed {
+    logic [15:0] reserved_16;
+    logic [NUM_NODES-1:0] overrun;
+    logic [4:0] reserved_3;
+    logic refused;
+    logic done;
+    logic busy;
+  } lbist_status_reg_t;
+
+  typedef struct packed {
+    logic [26:0] reserved_5;
+    auth_status_t status;
+  } auth_status_reg_t;
+
+  typedef struct packed {
+    logic [30:0] reserved_1;
+    logic relock;
+  } auth_ctrl_reg_t;
 
   typedef struct packed {
     logic [27:0] reserved_4;
@@ -218,9 +253,11 @@ module shk_regs
   logic program_r;
   logic [NUM_CTRLS-1:0] pop_r;
   logic [NUM_CTRLS-1:0] run_pending_r;
+  logic relock_r;
 
   ist_ctrl_reg_t ctrl_write;
   fuse_cmd_reg_t fuse_write;
+  auth_ctrl_reg_t auth_write;
   logic write_ctrl;
   logic write_start;
   logic fuse_key_ok;
@@ -231,6 +268,7 @@ module shk_regs
 
   assign ctrl_write = ist_ctrl_reg_t'(i_apb_pwdata);
   assign fuse_write = fuse_cmd_reg_t'(i_apb_pwdata);
+  assign auth_write = auth_ctrl_reg_t'(i_apb_pwdata);
   assign write_ctrl = write & (i_apb_paddr == ADDR_IST_CTRL);
   assign write_start = write_ctrl & ctrl_write.start;
   assign fuse_key_ok = write & (i_apb_paddr == ADDR_FUSE_CMD) & (fuse_write.key == FUSE_KEY);
@@ -252,6 +290,7 @@ module shk_regs
       program_r <= 1'b0;
       pop_r <= '0;
       run_pending_r <= '0;
+      relock_r <= 1'b0;
     end else begin
       if (write_ctrl && ctrl_write.lock) begin
         lock_r <= 1'b1;
@@ -271,6 +310,7 @@ module shk_regs
 
       apply_r <= fuse_key_ok & fuse_write.apply;
       program_r <= fuse_key_ok & fuse_write.program_fuse;
+      relock_r <= AUTH_EN & write & (i_apb_paddr == ADDR_AUTH_CTRL) & auth_write.relock;
       for (int c = 0; c < NUM_CTRLS; c++) begin
         pop_r[c] <= write & faillog_hit & faillog_pop_word & i_apb_pwdata[POP_BIT] &
           (faillog_index == CTRL_INDEX_W'(c));
@@ -322,6 +362,7 @@ module shk_regs
 
   assign irq_set[IRQ_BIST] = |bist_end;
   assign irq_set[IRQ_FUSE] = i_fuse_done_set;
+  assign irq_set[IRQ_LBIST] = LBIST_EN & i_lbist_done_set;
 
   assign o_ist_start = start_r;
   assign o_ist_lock = lock_r;
@@ -330,12 +371,15 @@ module shk_regs
   assign o_fuse_apply = apply_r;
   assign o_fuse_program = program_r;
   assign o_log_pop = pop_r;
+  assign o_auth_relock = relock_r;
   assign o_irq = |(irq_status_r & irq_enable_r);
 
   // READ VALUES
   build_reg_t build;
   fuse_status_reg_t fuse_status;
   node_status_reg_t node_status;
+  lbist_status_reg_t lbist_status;
+  auth_status_reg_t auth_status;
   // The arrays are padded to whole index ranges so that no read falls off the end.
   bist_status_reg_t [CTRL_SLOTS-1:0] bist_status;
   repair_status_reg_t [MEM_SLOTS-1:0] repair_status;
@@ -345,6 +389,8 @@ module shk_regs
       ist_en: IST_EN,
       bira_en: BIRA_EN,
       compare_en: COMPARE_EN,
+      lbist_en: LBIST_EN,
+      auth_en: AUTH_EN,
       latency: i_latency,
       default: '0
   };
@@ -367,6 +413,17 @@ module shk_regs
       framing: i_node_framing,
       split: i_node_split
   };
+
+  // Both read 0 in a build without their unit.
+  assign lbist_status = LBIST_EN ? '{
+      busy: i_lbist_status.busy,
+      done: i_lbist_status.done,
+      refused: i_lbist_status.refused,
+      overrun: i_lbist_status.overrun,
+      default: '0
+  } : '0;
+
+  assign auth_status = AUTH_EN ? '{status: i_auth_status, default: '0} : '0;
 
   for (genvar c = 0; c < NUM_CTRLS; c++) begin : g_ctrl_words
     assign bist_status[c] = '{
@@ -425,6 +482,9 @@ module shk_regs
         ADDR_FUSE_CMD: read_data = '0;
         ADDR_UNFUSED: read_data = APB_DATA_W'(i_unfused);
         ADDR_NODE_STATUS: read_data = node_status;
+        ADDR_LBIST_STATUS: read_data = lbist_status;
+        ADDR_AUTH_STATUS: read_data = auth_status;
+        ADDR_AUTH_CTRL: read_data = '0;
         default: mapped = 1'b0;
       endcase
     end
@@ -435,7 +495,8 @@ module shk_regs
   assign o_apb_pslverr = access & ~mapped;
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_apb_pstrb, i_apb_pprot, ctrl_write.reserved_2, fuse_write.reserved_2};
+  assign unused_inputs = ^{i_apb_pstrb, i_apb_pprot, ctrl_write.reserved_2, fuse_write.reserved_2,
+                           auth_write.reserved_1, i_lbist_status.loads};
 
   // ASSERTIONS
   a_access_after_setup : assert property (@(posedge clk) disable iff (!i_rst_n)
@@ -463,6 +524,12 @@ module shk_regs
 
   a_program_pulse : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_fuse_program |=> !o_fuse_program);
+
+  a_relock_pulse : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_auth_relock |=> !o_auth_relock);
+
+  a_relock_built : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_auth_relock |-> AUTH_EN);
 
   a_pop_pulse : assert property (@(posedge clk) disable iff (!i_rst_n)
     (o_log_pop != '0) |=> (o_log_pop == '0));

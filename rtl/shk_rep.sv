@@ -20,6 +20,7 @@ module shk_rep
   input  logic i_chain_sel,  // the chain SIB is open
   input  logic i_chain_si,
   output logic o_chain_so,
+  input  logic i_reload,  // the chain SIB was dropped, one cycle
 
   // collars
   output logic o_chain_shift,
@@ -110,6 +111,12 @@ module shk_rep
   logic load_busy;
   logic apply_busy;
   logic program_busy;
+
+  // A reload restarts the load state as i_rst_n does, and keeps the Program status and the
+  // segments.
+  logic load_rst_n;
+
+  assign load_rst_n = i_rst_n & ~i_reload;
 
   // SEGMENTS
   logic program_enable;
@@ -304,7 +311,7 @@ module shk_rep
     .FUSE_WORDS(FUSE_WORDS)
   ) u_parse (
     .clk(clk),
-    .i_rst_n(i_rst_n),
+    .i_rst_n(load_rst_n),
     .i_valid(parse_take),
     .i_bits(window_group),
     .i_pos(ptr_r),
@@ -503,12 +510,13 @@ module shk_rep
     end
   end
 
-  assign otp_flush = prog_flush;
+  // A reload starts from an empty window, as the power-on load does.
+  assign otp_flush = prog_flush | i_reload;
   assign window_pos = (mode_r == M_PROGRAM) ? prog_pos : ptr_r;
 
   // CONTROL
   always_ff @(posedge clk) begin
-    if (!i_rst_n) begin
+    if (!load_rst_n) begin
       mode_r <= M_SETTLE;
       wait_r <= '0;
       ptr_r <= '0;
@@ -518,14 +526,10 @@ module shk_rep
       fuse_used_r <= '0;
       load_done_r <= 1'b0;
       load_error_r <= 1'b0;
-      program_done_r <= 1'b0;
-      program_error_r <= PROG_OK;
       unfused_r <= '0;
-      fuse_done_r <= 1'b0;
     end else begin
       ptr_r <= ptr_nxt;
       left_r <= left_nxt;
-      fuse_done_r <= fuse_done_set;
 
       unique case (mode_r)
         M_SETTLE: begin
@@ -575,8 +579,6 @@ module shk_rep
         M_PROGRAM: begin
           if (prog_end) begin
             mode_r <= M_IDLE;
-            program_done_r <= 1'b1;
-            program_error_r <= prog_error;
             if (prog_error == PROG_OK) begin
               fuse_used_r <= prog_new_end;
               unfused_r <= '0;
@@ -592,12 +594,27 @@ module shk_rep
         mode_r <= M_APPLY;
         wait_r <= '0;
       end
+      if (program_start) begin
+        mode_r <= M_PROGRAM;
+      end
+    end
+  end
+
+  // PROGRAM STATUS
+  always_ff @(posedge clk) begin
+    if (!i_rst_n) begin
+      program_done_r <= 1'b0;
+      program_error_r <= PROG_OK;
+      fuse_done_r <= 1'b0;
+    end else begin
+      fuse_done_r <= fuse_done_set;
+      if (program_busy && prog_end) begin
+        program_done_r <= 1'b1;
+        program_error_r <= prog_error;
+      end
       if (program_seen) begin
         program_done_r <= ~program_start;
         program_error_r <= program_refusal;
-        if (program_start) begin
-          mode_r <= M_PROGRAM;
-        end
       end
     end
   end
@@ -628,6 +645,10 @@ module shk_rep
   assign unused_inputs = ^i_shadow;
 
   // ASSERTIONS
+  a_reload_idle : assert property (@(posedge clk) disable iff (!i_rst_n)
+    i_reload |-> mode_r == M_IDLE && !apply_start && !program_start);
+  a_reload_restarts : assert property (@(posedge clk) disable iff (!i_rst_n)
+    i_reload |=> load_busy && !o_fuse_status.load_done && o_unfused == '0 && o_load_hold);
   a_one_owner : assert property (@(posedge clk) disable iff (!i_rst_n)
     !(i_chain_sel && o_loader_owns));
   a_one_operation : assert property (@(posedge clk) disable iff (!i_rst_n)

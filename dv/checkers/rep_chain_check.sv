@@ -8,6 +8,7 @@ module rep_chain_check
 ) (
   input logic clk,
   input logic i_rst_n,
+  input logic i_reload,
   input logic o_otp_req,
   input logic o_otp_we,
   input logic [OTP_ADDR_W-1:0] o_otp_addr,
@@ -41,9 +42,14 @@ module rep_chain_check
     if (!i_rst_n) begin
       seen_r <= '0;
       read_out_r <= 1'b0;
-    end else if (i_otp_rvalid && read_out_r && 32'(read_addr_r) < FUSE_WORDS) begin
-      image_r[read_addr_r] <= i_otp_rdata;
-      seen_r[read_addr_r] <= 1'b1;
+    end else begin
+      if (i_reload) begin
+        seen_r <= '0;
+      end
+      if (i_otp_rvalid && read_out_r && 32'(read_addr_r) < FUSE_WORDS) begin
+        image_r[read_addr_r] <= i_otp_rdata;
+        seen_r[read_addr_r] <= 1'b1;
+      end
     end
   end
 
@@ -149,7 +155,7 @@ module rep_chain_check
   logic [NUM_MEMS-1:0] mismatch;
 
   always_ff @(posedge clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_reload) begin
       decoded_r <= 1'b0;
     end else if (o_fuse_status.load_busy && &seen_r && !decoded_r) begin
       expected_r <= decode(image_r);
@@ -195,6 +201,7 @@ bind shk_rep rep_chain_check #(
 ) u_chain_check (
   .clk(clk),
   .i_rst_n(i_rst_n),
+  .i_reload(i_reload),
   .o_otp_req(o_otp_req),
   .o_otp_we(o_otp_we),
   .o_otp_addr(o_otp_addr),
