@@ -2,7 +2,8 @@
 module shk_tap
   import shk_pkg::*;
 #(
-  parameter logic [31:0] IDCODE = IDCODE_DEFAULT
+  parameter logic [31:0] IDCODE = IDCODE_DEFAULT,
+  parameter bit AUTH_EN = 1'b1
 ) (
   input  logic clk,
   input  logic i_rst_n,
@@ -15,7 +16,10 @@ module shk_tap
   output scan_strobe_t o_scan,
   input  logic i_scan_tdo,
   output logic o_owner,
-  output logic o_pinbus_en
+  output logic o_pinbus_en,
+  input  logic i_auth_open,
+  output scan_strobe_t o_auth_scan,
+  input  logic i_auth_tdo
 );
 
   localparam int unsigned DR_W = 32;
@@ -157,6 +161,8 @@ module shk_tap
   logic select_idcode;
   logic select_setup;
   logic select_pinbus;
+  logic select_auth;
+  logic tap_open;
 
   always_ff @(posedge clk) begin
     if (!i_rst_n) begin
@@ -176,9 +182,12 @@ module shk_tap
     end
   end
 
+  // While locked, SETUP and PINBUS fall back to BYPASS.
+  assign tap_open = !AUTH_EN || i_auth_open;
   assign select_idcode = (ir_r == IR_IDCODE);
-  assign select_setup = (ir_r == IR_SETUP);
-  assign select_pinbus = (ir_r == IR_PINBUS);
+  assign select_setup = tap_open && (ir_r == IR_SETUP);
+  assign select_pinbus = tap_open && (ir_r == IR_PINBUS);
+  assign select_auth = AUTH_EN && (ir_r == IR_AUTH);
 
   // DATA REGISTERS
   // IDCODE, BYPASS and PINBUS share one shift register. The one-bit registers use bit 0.
@@ -197,7 +206,7 @@ module shk_tap
   end
 
   always_ff @(posedge clk) begin
-    if (!tap_rst_n || in_reset_state) begin
+    if (!tap_rst_n || in_reset_state || !tap_open) begin
       pinbus_en_r <= 1'b0;
     end else if (update_dr && select_pinbus) begin
       pinbus_en_r <= dr_shift_r[0];
@@ -210,8 +219,15 @@ module shk_tap
   assign o_scan.update = update_dr & select_setup;
   assign o_scan.tdi = shift_dr & select_setup & tdi_sync;
 
-  assign o_owner = select_setup | select_pinbus | pinbus_en_r;
-  assign o_pinbus_en = pinbus_en_r;
+  // The enable is gated as well, because it clears only at the end of the first locked cycle.
+  assign o_owner = select_setup | select_pinbus | (tap_open & pinbus_en_r);
+  assign o_pinbus_en = tap_open & pinbus_en_r;
+
+  // AUTH STROBES
+  assign o_auth_scan.capture = capture_dr & select_auth;
+  assign o_auth_scan.shift = shift_dr & select_auth;
+  assign o_auth_scan.update = update_dr & select_auth;
+  assign o_auth_scan.tdi = shift_dr & select_auth & tdi_sync;
 
   // TDO
   // The mux reads the shift registers directly, so a shifted bit reaches the latch on the
@@ -224,6 +240,8 @@ module shk_tap
       tdo_d = ir_shift_r[0];
     end else if (select_setup) begin
       tdo_d = i_scan_tdo;
+    end else if (select_auth) begin
+      tdo_d = i_auth_tdo;
     end else begin
       tdo_d = dr_shift_r[0];
     end
@@ -262,5 +280,26 @@ module shk_tap
 
   a_reset_state_drops_owner : assert property (@(posedge clk) disable iff (!i_rst_n)
     in_reset_state |=> !o_owner && !o_pinbus_en);
+
+  a_auth_strobe_onehot : assert property (@(posedge clk) disable iff (!i_rst_n)
+    $onehot0({o_auth_scan.capture, o_auth_scan.shift, o_auth_scan.update}));
+
+  a_auth_strobe_auth_only : assert property (@(posedge clk) disable iff (!i_rst_n)
+    (o_auth_scan.capture || o_auth_scan.shift || o_auth_scan.update) |-> select_auth);
+
+  a_auth_tdi_with_shift : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_auth_scan.tdi |-> o_auth_scan.shift);
+
+  a_locked_no_owner : assert property (@(posedge clk) disable iff (!i_rst_n)
+    !tap_open |-> !o_owner && !o_pinbus_en);
+
+  a_locked_no_strobes : assert property (@(posedge clk) disable iff (!i_rst_n)
+    !tap_open |-> !(o_scan.capture || o_scan.shift || o_scan.update || o_scan.tdi));
+
+  a_lock_clears_pinbus : assert property (@(posedge clk) disable iff (!i_rst_n)
+    !tap_open |=> !pinbus_en_r);
+
+  a_locked_captures_zero : assert property (@(posedge clk) disable iff (!i_rst_n)
+    capture_dr && !tap_open && !select_idcode |=> dr_shift_r[0] == 1'b0);
 
 endmodule
