@@ -8,6 +8,8 @@ shk_cfg_seg.sv
 shk_cfg_status.sv
 shk_cfg.sv
 shk_tap.sv
+shk_auth_present.sv
+shk_auth.sv
 shk_pipe.sv
 shk_node.sv
 shk_mbc_arb.sv
@@ -28,4 +30,5 @@ shk_ist_fetch.sv
 shk_ist_write.sv
 shk_ist.sv
 shk_regs.sv
+shk_lbist.sv
 shk_top.sv

@@ -5,6 +5,8 @@ module shk_top
   parameter bit IST_EN = 1'b1,
   parameter bit BIRA_EN = 1'b1,
   parameter bit COMPARE_EN = 1'b1,
+  parameter bit LBIST_EN = 1'b1,
+  parameter bit AUTH_EN = 1'b1,
   parameter int unsigned PIPE_STAGES = 0,
   parameter int unsigned FIFO_DEPTH = 8,
   parameter logic [31:0] IDCODE = IDCODE_DEFAULT,
@@ -21,6 +23,14 @@ module shk_top
   input  logic i_tdi,
   output logic o_tdo,
   output logic o_tdo_en,
+
+  // test-access lock
+  input  logic i_auth_enable,
+  input  logic [AUTH_KEY_W-1:0] i_auth_key,
+  input  logic [AUTH_BLOCK_W-1:0] i_auth_id,
+  output logic o_auth_nonce_req,
+  input  logic i_auth_nonce_valid,
+  input  logic [AUTH_BLOCK_W-1:0] i_auth_nonce,
 
   // test bus pins
   input  logic [BUS_WIDTH-1:0] i_tbus_data,
@@ -124,9 +134,11 @@ module shk_top
   logic [NUM_SEGS-1:0] seg_sel;
   logic [NUM_SEGS-1:0] seg_si;
   logic [NUM_SEGS-1:0] seg_so;
+  logic [NUM_SEGS-1:0] seg_lock;
   geometry_t geometry;
   logic [LATENCY_W-1:0] latency;
   logic chain_lock;
+  logic chain_dropped;
   logic chain_busy;
   logic loader_owns_chain;
   logic load_hold;
@@ -142,6 +154,27 @@ module shk_top
   logic [NUM_NODES-1:0] node_overrun;
   logic [NUM_NODES-1:0] node_framing_error;
   logic [NUM_NODES-1:0] node_split;
+  logic [NUM_NODES-1:0] node_busy;
+  logic [NUM_NODES-1:0][CHANNELS-1:0] node_scan_in;
+  logic [NUM_NODES-1:0] node_scan_en;
+  logic [NUM_NODES-1:0] node_shift_en;
+  logic [NUM_NODES-1:0] node_capture_req;
+
+  // LOGIC BIST AND LOCK WIRING
+  logic [NUM_NODES-1:0] lbist_own;
+  logic [CHANNELS-1:0] lbist_scan_in;
+  logic lbist_scan_en;
+  logic lbist_shift_en;
+  logic [NUM_NODES-1:0] lbist_capture_req;
+  logic [NUM_NODES-1:0] node_blocked;
+  lbist_status_t lbist_status;
+  logic lbist_done_set;
+  logic sig_lock;
+  scan_strobe_t auth_scan;
+  logic auth_tdo;
+  logic auth_open;
+  logic auth_relock;
+  auth_status_t auth_status;
 
   // MEMORY TEST WIRING
   mem_op_t [NUM_CTRLS-1:0] mem_op;
@@ -196,6 +229,7 @@ module shk_top
 
   // TAP
   shk_tap #(
+    .AUTH_EN(AUTH_EN),
     .IDCODE(IDCODE)
   ) u_tap (
     .clk(clk),
@@ -209,8 +243,39 @@ module shk_top
     .o_scan(tap_scan),
     .i_scan_tdo(tap_scan_tdo),
     .o_owner(tap_owner),
-    .o_pinbus_en(pinbus_en)
+    .o_pinbus_en(pinbus_en),
+    .i_auth_open(auth_open),
+    .o_auth_scan(auth_scan),
+    .i_auth_tdo(auth_tdo)
   );
+
+  // TEST-ACCESS LOCK
+  if (AUTH_EN) begin : g_auth
+    shk_auth u_auth (
+      .clk(clk),
+      .i_rst_n(i_rst_n),
+      .i_auth_enable(i_auth_enable),
+      .i_auth_key(i_auth_key),
+      .i_auth_id(i_auth_id),
+      .o_nonce_req(o_auth_nonce_req),
+      .i_nonce_valid(i_auth_nonce_valid),
+      .i_nonce(i_auth_nonce),
+      .i_scan(auth_scan),
+      .o_tdo(auth_tdo),
+      .i_apb_relock(auth_relock),
+      .o_open(auth_open),
+      .o_status(auth_status)
+    );
+  end else begin : g_no_auth
+    logic unused_auth;
+
+    assign unused_auth = ^{i_auth_enable, i_auth_key, i_auth_id, i_auth_nonce_valid, i_auth_nonce,
+                           auth_scan, auth_relock};
+    assign o_auth_nonce_req = 1'b0;
+    assign auth_tdo = 1'b0;
+    assign auth_open = 1'b1;
+    assign auth_status = '0;
+  end
 
   // SETUP NETWORK
   shk_cfg #(
@@ -230,7 +295,8 @@ module shk_top
     .o_seg_sel(seg_sel),
     .o_seg_si(seg_si),
     .i_seg_so(seg_so),
-    .i_chain_lock(chain_lock),
+    .i_seg_lock(seg_lock),
+    .o_chain_dropped(chain_dropped),
     .i_latency(latency),
     .o_geometry(geometry)
   );
@@ -277,10 +343,11 @@ module shk_top
       .i_bus(node_bus_in[n]),
       .o_bus(node_bus_out[n]),
       .o_enable(node_enable[n]),
-      .o_scan_in(o_core_scan_in[n]),
-      .o_scan_en(o_core_scan_en[n]),
-      .o_shift_en(o_core_shift_en[n]),
-      .o_capture_req(o_core_capture_req[n]),
+      .o_busy(node_busy[n]),
+      .o_scan_in(node_scan_in[n]),
+      .o_scan_en(node_scan_en[n]),
+      .o_shift_en(node_shift_en[n]),
+      .o_capture_req(node_capture_req[n]),
       .i_scan_out(i_core_scan_out[n]),
       .i_capture_ack(i_core_capture_ack[n]),
       .o_fail(node_fail[n]),
@@ -288,6 +355,72 @@ module shk_top
       .o_framing_error(node_framing_error[n]),
       .o_split(node_split[n])
     );
+
+    // A logic BIST start is refused on a core whose node could still be driving it.
+    assign node_blocked[n] = node_enable[n] | node_busy[n] | node_scan_en[n] | node_shift_en[n] |
+        node_capture_req[n];
+  end
+
+  // LOGIC BIST AND CORE PORTS
+  if (LBIST_EN) begin : g_lbist
+    shk_lbist u_lbist (
+      .clk(clk),
+      .i_rst_n(i_rst_n),
+      .i_scan_ctl(scan_ctl),
+      .i_cfg_sel(seg_sel[SEG_LBIST_CFG]),
+      .i_cfg_si(seg_si[SEG_LBIST_CFG]),
+      .o_cfg_so(seg_so[SEG_LBIST_CFG]),
+      .i_status_sel(seg_sel[SEG_LBIST_STATUS]),
+      .i_status_si(seg_si[SEG_LBIST_STATUS]),
+      .o_status_so(seg_so[SEG_LBIST_STATUS]),
+      .i_sig_sel(seg_sel[SEG_LBIST_SIG]),
+      .i_sig_si(seg_si[SEG_LBIST_SIG]),
+      .o_sig_so(seg_so[SEG_LBIST_SIG]),
+      .o_sig_lock(sig_lock),
+      .i_node_blocked(node_blocked),
+      .o_own(lbist_own),
+      .o_scan_in(lbist_scan_in),
+      .o_scan_en(lbist_scan_en),
+      .o_shift_en(lbist_shift_en),
+      .o_capture_req(lbist_capture_req),
+      .i_scan_out(i_core_scan_out),
+      .i_capture_ack(i_core_capture_ack),
+      .o_status(lbist_status),
+      .o_done_set(lbist_done_set)
+    );
+
+    // Both sources hold the core controls low when the owner changes, so the select
+    // register makes no pulse.
+    for (genvar n = 0; n < NUM_NODES; n++) begin : g_core_port
+      assign o_core_scan_in[n] = lbist_own[n] ? lbist_scan_in : node_scan_in[n];
+      assign o_core_scan_en[n] = lbist_own[n] ? lbist_scan_en : node_scan_en[n];
+      assign o_core_shift_en[n] = lbist_own[n] ? lbist_shift_en : node_shift_en[n];
+      assign o_core_capture_req[n] = lbist_own[n] ? lbist_capture_req[n] : node_capture_req[n];
+    end
+
+    assign seg_lock[SEG_LBIST_SIG] = sig_lock;
+    assign seg_lock[SEG_LBIST_STATUS] = 1'b0;
+    assign seg_lock[SEG_LBIST_CFG] = 1'b0;
+  end else begin : g_no_lbist
+    // The three slots stay in the path, locked closed, so every build has the same path.
+    logic unused_lbist;
+
+    assign unused_lbist = ^{node_blocked, seg_si[SEG_LBIST_SIG:SEG_LBIST_CFG], lbist_scan_in,
+                            lbist_scan_en, lbist_shift_en, lbist_capture_req, sig_lock, lbist_own};
+    assign lbist_scan_in = '0;
+    assign lbist_scan_en = 1'b0;
+    assign lbist_shift_en = 1'b0;
+    assign lbist_capture_req = '0;
+    assign sig_lock = 1'b0;
+    assign lbist_own = '0;
+    assign lbist_status = '0;
+    assign lbist_done_set = 1'b0;
+    assign o_core_scan_in = node_scan_in;
+    assign o_core_scan_en = node_scan_en;
+    assign o_core_shift_en = node_shift_en;
+    assign o_core_capture_req = node_capture_req;
+    assign seg_so[SEG_LBIST_SIG:SEG_LBIST_CFG] = '0;
+    assign seg_lock[SEG_LBIST_SIG:SEG_LBIST_CFG] = '1;
   end
 
   // MARCH CONTROLLERS, COLLARS AND FAULT FIFOS
@@ -437,6 +570,7 @@ module shk_top
     .o_chain_si(chain_link[NUM_MEMS]),
     .i_chain_so(chain_link[0]),
     .i_shadow(shadow),
+    .i_reload(chain_dropped),
     .o_chain_busy(chain_busy),
     .o_load_hold(load_hold),
     .o_loader_owns(loader_owns_chain),
@@ -464,6 +598,9 @@ module shk_top
   // The chain SIB cannot open while the loader owns the chain, any March runs or any analysis
   // reads the shadow registers.
   assign chain_lock = loader_owns_chain | (|ctrl_busy) | (|analysis_busy);
+
+  assign seg_lock[SEG_CHAIN-1:0] = '0;
+  assign seg_lock[SEG_CHAIN] = chain_lock;
 
   // IN-SYSTEM SEQUENCER
   if (IST_EN) begin : g_ist
@@ -512,6 +649,8 @@ module shk_top
       .i_ctrl_busy(ctrl_busy),
       .i_ctrl_done(ctrl_done),
       .i_analysis_busy(analysis_busy),
+      .i_lbist_busy(lbist_status.busy),
+      .i_lbist_done(lbist_status.done),
       .i_start(ist_start),
       .i_lock(ist_lock),
       .i_prog_addr(ist_prog_addr),
@@ -564,7 +703,9 @@ module shk_top
   shk_regs #(
     .IST_EN(IST_EN),
     .BIRA_EN(BIRA_EN),
-    .COMPARE_EN(COMPARE_EN)
+    .COMPARE_EN(COMPARE_EN),
+    .LBIST_EN(LBIST_EN),
+    .AUTH_EN(AUTH_EN)
   ) u_regs (
     .clk(clk),
     .i_rst_n(i_rst_n),
@@ -607,7 +748,23 @@ module shk_top
     .i_log_head(log_head),
     .i_log_head_valid(log_head_valid),
     .i_log_count(log_count),
-    .o_log_pop(log_pop)
+    .o_log_pop(log_pop),
+    .i_lbist_status(lbist_status),
+    .i_lbist_done_set(lbist_done_set),
+    .i_auth_status(auth_status),
+    .o_auth_relock(auth_relock)
   );
+
+  // ASSERTIONS
+  if (LBIST_EN) begin : g_core_port_check
+    for (genvar n = 0; n < NUM_NODES; n++) begin : g_core
+      a_switch_lbist_quiet : assert property (@(posedge clk) disable iff (!i_rst_n)
+        (lbist_own[n] != $past(lbist_own[n]))
+        |-> !lbist_scan_en && !lbist_shift_en && !lbist_capture_req[n]);
+
+      a_take_node_quiet : assert property (@(posedge clk) disable iff (!i_rst_n)
+        $rose(lbist_own[n]) |-> !node_scan_en[n] && !node_shift_en[n] && !node_capture_req[n]);
+    end
+  end
 
 endmodule
