@@ -1979,12 +1979,14 @@ Each capture must finish within ``window`` cycles of the end of its load: a
 core has finished when ``A_kn <= e_k + window``. If a selected core has not
 finished by the end of cycle ``e_k + window``, the run ends with overrun. The
 ``overrun`` bit of a core is set when the requests had risen and the core had
-not acknowledged, or when the requests had not risen and the core's
-acknowledge had not been seen low since ``e_k``. In cycle
-``e_k + window + 1`` every request is low, ``busy`` falls, ``done`` rises and
-every core port returns to its node. The run never waits longer, so an
-acknowledge stuck high or one that never rises cannot hang it. With ``window``
-below 2 every capture overruns.
+not acknowledged. When the requests had not risen, it is set for each core
+whose acknowledge had not been seen low since ``e_k``, or for every selected
+core when all of them had been seen low (the requests were still to rise). In
+cycle ``e_k + window + 1`` every request is low, ``busy`` falls, ``done``
+rises and every core port returns to its node, so a run that ends early always
+has an ``overrun`` bit set. The run never waits longer, so an acknowledge
+stuck high or one that never rises cannot hang it. With ``window`` 0 every
+capture overruns.
 
 Start and refusal
 ~~~~~~~~~~~~~~~~~
@@ -2074,7 +2076,9 @@ Transitions, with the failure count ``failures`` (0 to 3):
   ``failures``. At 3 the state becomes locked out, and it stays so until
   ``i_rst_n``.
 - A relock, by the AUTH command or by ``AUTH_CTRL``, turns the open state
-  into locked. It leaves locked and locked out as they are.
+  into locked. It leaves locked and locked out as they are. Either route
+  discards any challenge, pending, being encrypted or ready, and a nonce
+  offered in that cycle is not taken.
 - A verify in the open state has no effect.
 - A relock in the Update-DR cycle of a verify wins. The state becomes or stays
   locked, the challenge is consumed and ``failures`` does not change.
@@ -2147,7 +2151,9 @@ The AUTH instruction selects a 72-bit data register, position 0 nearest TDO.
      - Nothing.
 
 ``field`` captures ``i_auth_id`` after a read-identity command, until the next
-new-challenge, verify or relock command, and the challenge register otherwise.
+new-challenge, verify or relock command of the AUTH register, and the
+challenge register otherwise. A relock by ``AUTH_CTRL`` leaves this select as
+it is.
 The challenge register is 0 after ``i_rst_n``. The register never captures the
 encrypted challenge, the key or any cipher state. The AUTH instruction and its
 data register work in every lock state.
@@ -2176,7 +2182,9 @@ Verify
 A verify compares ``field`` with the encrypted challenge in its Update-DR
 cycle. It matches when a challenge is ready and the two are equal. Every
 verify with a ready challenge consumes it (``ready`` is 0 from the next cycle
-on), whether it matches or not, so each challenge allows one attempt. The new
+on), whether it matches or not, so each challenge allows one attempt. A
+verify while a nonce is pending or being encrypted counts as a failure and
+leaves that challenge to become ready. The new
 state, ``failures`` and ``ready`` hold from the cycle after Update-DR, so the
 next Capture-DR returns them.
 
@@ -2381,6 +2389,9 @@ Contention
      - The fuse load restarts, and every memory is held until it ends.
    * - New challenge while a nonce is pending, being encrypted or ready
      - The old challenge is discarded and a new nonce requested.
+   * - New challenge in the cycle in which a pending nonce is offered
+     - That nonce is not taken. The request stays high from the next cycle
+       and takes the next nonce offered.
 
 Analysis engine unit
 --------------------
