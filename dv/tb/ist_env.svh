@@ -383,14 +383,14 @@ task automatic ist_check_end(input int error, input int command, input int recor
   reg_read("IRQ_ENABLE", enable);
   if (reg_get(word, "IRQ_STATUS.ist_done") != 1)
     tb_error($sformatf("IRQ_STATUS %h without ist_done", word));
-  if (o_irq !== ((word & enable & 32'h7) != 0)) begin
+  if (o_irq !== ((word & enable & 32'hF) != 0)) begin
     tb_error($sformatf("o_irq %b with IRQ_STATUS %h and IRQ_ENABLE %h", o_irq, word, enable));
   end
   reg_write("IRQ_STATUS", reg_put("IRQ_STATUS.ist_done", 1));
   reg_read("IRQ_STATUS", word);
   if (reg_get(word, "IRQ_STATUS.ist_done") != 0) tb_error("ist_done stays set after its W1C");
   wait_cycles(1);
-  if (o_irq !== ((word & enable & 32'h7) != 0)) begin
+  if (o_irq !== ((word & enable & 32'hF) != 0)) begin
     tb_error($sformatf("o_irq %b after the W1C, IRQ_STATUS %h IRQ_ENABLE %h", o_irq, word, enable));
   end
 endtask

@@ -1,11 +1,14 @@
 // Setup-network library with a model of every SIB and configuration segment.
 
 // SLOTS
-localparam int NUM_SLOTS = 80;
+localparam int NUM_SLOTS = 83;
 localparam int GLOBAL_SLOT = 0;
 localparam int LOADER_CONFIG_SLOT = 77;
 localparam int LOADER_STATUS_SLOT = 78;
 localparam int CHAIN_SLOT = 79;
+localparam int LBIST_CONFIG_SLOT = 80;
+localparam int LBIST_STATUS_SLOT = 81;
+localparam int LBIST_SIG_SLOT = 82;
 localparam int SEG_MAX_BITS = 1024;
 localparam int NET_MARKER_BITS = 16;  // bits shifted past the path to check its length
 localparam int NODE_LATENCY = 5;
@@ -26,7 +29,10 @@ typedef enum int {
   SEG_COLLAR_STATUS,
   SEG_LOADER_CONFIG,
   SEG_LOADER_STATUS,
-  SEG_CHAIN
+  SEG_CHAIN,
+  SEG_LBIST_CONFIG,
+  SEG_LBIST_STATUS,
+  SEG_LBIST_SIG
 } seg_kind_t;
 
 typedef logic [SEG_MAX_BITS-1:0] seg_value_t;
@@ -89,6 +95,9 @@ function automatic seg_kind_t seg_kind(int slot);
   if (slot == LOADER_CONFIG_SLOT) return SEG_LOADER_CONFIG;
   if (slot == LOADER_STATUS_SLOT) return SEG_LOADER_STATUS;
   if (slot == CHAIN_SLOT) return SEG_CHAIN;
+  if (slot == LBIST_CONFIG_SLOT) return SEG_LBIST_CONFIG;
+  if (slot == LBIST_STATUS_SLOT) return SEG_LBIST_STATUS;
+  if (slot == LBIST_SIG_SLOT) return SEG_LBIST_SIG;
   index = (slot - 17) % 20;
   case (index)
     0: return SEG_CTRL_CONFIG;
@@ -130,6 +139,9 @@ function automatic int seg_width(input int slot);
     SEG_COLLAR_STATUS: return 2;
     SEG_LOADER_CONFIG: return 1;
     SEG_LOADER_STATUS: return 46;
+    SEG_LBIST_CONFIG: return 80;
+    SEG_LBIST_STATUS: return 29;
+    SEG_LBIST_SIG: return 256;
     default: return spec_shadow_offset(NUM_MEMS);
   endcase
 endfunction
@@ -139,7 +151,7 @@ function automatic bit seg_is_config(int slot);
   kind = seg_kind(slot);
   case (kind)
     SEG_GLOBAL, SEG_NODE_CONFIG, SEG_CTRL_CONFIG, SEG_FIFO_CONFIG, SEG_COLLAR_CONFIG,
-        SEG_LOADER_CONFIG, SEG_CHAIN:
+        SEG_LOADER_CONFIG, SEG_CHAIN, SEG_LBIST_CONFIG:
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -160,6 +172,9 @@ function automatic string seg_name(int slot);
     SEG_COLLAR_STATUS: return $sformatf("collar %0d status", seg_unit(slot));
     SEG_LOADER_CONFIG: return "loader configuration";
     SEG_LOADER_STATUS: return "loader status";
+    SEG_LBIST_CONFIG: return "logic BIST configuration";
+    SEG_LBIST_STATUS: return "logic BIST status";
+    SEG_LBIST_SIG: return "logic BIST signatures";
     default: return "repair chain";
   endcase
 endfunction
@@ -193,6 +208,7 @@ bit net_sib_open[NUM_SLOTS];
 seg_value_t net_config[NUM_SLOTS];  // last value shifted into each configuration segment
 bit net_check_scans = 1'b1;  // check SIBs, path length and configuration in every scan
 bit net_chain_locked = 1'b0;  // set while the loader or a March owns the chain
+bit net_lbist_busy = 1'b0;  // set while a logic BIST run is busy
 
 function automatic void net_close_all();
   foreach (net_sib_open[s]) net_sib_open[s] = 1'b0;
@@ -202,6 +218,7 @@ function automatic void net_model_reset();
   net_close_all();
   foreach (net_config[s]) net_config[s] = seg_reset_value(s);
   net_chain_locked = 1'b0;
+  net_lbist_busy = 1'b0;
 endfunction
 
 function automatic void net_model_set(int slot, seg_value_t value);
@@ -282,6 +299,7 @@ task automatic net_scan_body(input seg_array_t wvalues, input slot_flags_t new_o
   int position;
   int length;
   int width;
+  bit sig_locked;
 
   if (tap_ir_model != IR_SETUP) tap_ir(IR_SETUP);
 
@@ -346,11 +364,16 @@ task automatic net_scan_body(input seg_array_t wvalues, input slot_flags_t new_o
   end
 
   // model update
+  // The signature SIB keeps its state while a run is busy and in the
+  // Update-DR of a start command.
+  sig_locked = net_lbist_busy || (net_sib_open[LBIST_STATUS_SLOT] && wvalues[LBIST_STATUS_SLOT][0]);
   for (int s = 0; s < NUM_SLOTS; s++) begin
     if (net_sib_open[s] && seg_is_config(s)) net_config[s] = wvalues[s] & seg_mask(s);
   end
   for (int s = 0; s < NUM_SLOTS; s++) begin
-    net_sib_open[s] = new_open[s] && !(s == CHAIN_SLOT && net_chain_locked);
+    if (s == LBIST_SIG_SLOT && sig_locked) continue;
+    net_sib_open[s] = new_open[s] && !(s == CHAIN_SLOT && net_chain_locked) &&
+        !(s >= LBIST_CONFIG_SLOT && !LBIST_EN);
   end
 endtask
 

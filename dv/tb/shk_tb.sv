@@ -7,6 +7,8 @@ module shk_tb
     parameter bit IST_EN = 1'b1,
     parameter bit BIRA_EN = 1'b1,
     parameter bit COMPARE_EN = 1'b1,
+    parameter bit LBIST_EN = 1'b1,
+    parameter bit AUTH_EN = 1'b1,
     parameter int unsigned PIPE_STAGES = 0,
     parameter int unsigned FIFO_DEPTH = 8
 );
@@ -30,6 +32,16 @@ module shk_tb
   logic i_tdi = 1'b0;
   logic o_tdo;
   logic o_tdo_en;
+
+  // TEST-ACCESS LOCK
+  // The lock is off unless a test turns it on before a reset, so the other tests
+  // find the TAP open.
+  logic i_auth_enable = 1'b0;
+  logic [AUTH_KEY_W-1:0] i_auth_key = '0;
+  logic [AUTH_BLOCK_W-1:0] i_auth_id = '0;
+  logic o_auth_nonce_req;
+  logic i_auth_nonce_valid = 1'b0;
+  logic [AUTH_BLOCK_W-1:0] i_auth_nonce = '0;
 
   // TEST BUS
   logic [BUS_WIDTH-1:0] i_tbus_data;
@@ -124,6 +136,8 @@ module shk_tb
       .IST_EN(IST_EN),
       .BIRA_EN(BIRA_EN),
       .COMPARE_EN(COMPARE_EN),
+      .LBIST_EN(LBIST_EN),
+      .AUTH_EN(AUTH_EN),
       .PIPE_STAGES(PIPE_STAGES),
       .FIFO_DEPTH(FIFO_DEPTH),
       .MEM_TABLE(TABLE)
@@ -194,6 +208,8 @@ module shk_tb
   `include "mem_env.svh"
   `include "repair_env.svh"
   `include "ist_env.svh"
+  `include "lbist_env.svh"
+  `include "auth_env.svh"
 
   // TESTS
   `include "setup_tests.svh"
@@ -203,6 +219,32 @@ module shk_tb
   `include "fuse_tests.svh"
   `include "ist_tests.svh"
   `include "gate_tests.svh"
+  `include "lbist_tests.svh"
+  `include "auth_tests.svh"
+
+  // TEST GROUPS IN INITIAL BLOCKS OF THEIR OWN
+  // The second simulator builds each initial block as one function, and the main one
+  // is already its largest C++ file. The logic BIST and lock tests therefore run
+  // in blocks of their own, started by the main block.
+  string group_test;
+  bit lbist_go = 1'b0;
+  bit lbist_found = 1'b0;
+  bit lbist_done = 1'b0;
+  bit auth_go = 1'b0;
+  bit auth_found = 1'b0;
+  bit auth_done = 1'b0;
+
+  initial begin : lbist_group
+    wait (lbist_go);
+    run_lbist_test(group_test, lbist_found);
+    lbist_done = 1'b1;
+  end
+
+  initial begin : auth_group
+    wait (auth_go);
+    run_auth_test(group_test, auth_found);
+    auth_done = 1'b1;
+  end
 
   initial begin : main
     string name;
@@ -223,6 +265,17 @@ module shk_tb
     if (!found) run_fuse_test(name, found);
     if (!found) run_ist_test(name, found);
     if (!found) run_gate_test(name, found);
+    if (!found) begin
+      group_test = name;
+      lbist_go = 1'b1;
+      wait (lbist_done);
+      found = lbist_found;
+    end
+    if (!found) begin
+      auth_go = 1'b1;
+      wait (auth_done);
+      found = auth_found;
+    end
     if (!found) tb_error($sformatf("unknown test '%s'", name));
 
     tb_finish();

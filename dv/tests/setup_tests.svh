@@ -224,6 +224,7 @@ task automatic setup_idcode_bypass_test();
     for (int c = 0; c < 16; c++) begin
       code = 4'(c);
       if (code == IR_IDCODE || code == IR_SETUP || code == IR_PINBUS) continue;
+      if (code == IR_AUTH && AUTH_EN) continue;
       tap_ir(code);
       setup_check_bypass($sformatf("unused code %b", code));
     end
@@ -246,7 +247,8 @@ task automatic setup_readback_test();
     if (seg_is_config(s) && s != LOADER_CONFIG_SLOT && s != CHAIN_SLOT) slots.push_back(s);
   end
   net_open(slots);
-  setup_expect_length(NUM_SLOTS + 35 + 8 * 46 + 3 * (277 + 4 + 8 * 5), "every configuration open");
+  setup_expect_length(NUM_SLOTS + 35 + 8 * 46 + 3 * (277 + 4 + 8 * 5) + (LBIST_EN ? 80 : 0),
+                      "every configuration open");
 
   // three rounds: random, its complement and random again
   for (int round = 0; round < 3; round++) begin
@@ -392,6 +394,7 @@ endtask
 
 // TAP RESET
 task automatic setup_trst_test();
+  int reads;
   logic [4095:0] din;
   logic [4095:0] dout;
   logic [1023:0] value;
@@ -410,18 +413,23 @@ task automatic setup_trst_test();
   shifts = $urandom_range(20, 60);
   $display("TRST after %0d shifts", shifts);
   din = setup_random_bits();
+  reads = u_otp.read_count;
   net_scan_abort(shifts, din, dout);
   tap_trst(3);
 
-  // IDCODE access from the first cycle after the synchronized release
-  tap_rise_next();
-  setup_check_idcode("IDCODE right after TRST");
-  wait_cycles(2);
-  setup_expect_ready('1, "after TRST, which closes the chain SIB");
+  // IDCODE access from the first cycle after the synchronized release, while
+  // the restarted load holds every memory
+  fork
+    repair_expect_reload(reads, "load restarted by TRST");
+    begin
+      tap_rise_next();
+      setup_check_idcode("IDCODE right after TRST");
+    end
+  join
   pinbus_get(pinbus);
   if (pinbus !== 1'b0) tb_error("pin-bus enable still set after TRST");
 
-  // partly shifted configuration and chain
+  // partly shifted configuration, and the chain back at the fuse content
   tap_ir(IR_SETUP);
   setup_expect_length(NUM_SLOTS, "SETUP after TRST");
   net_open({1, CHAIN_SLOT});
@@ -439,9 +447,10 @@ task automatic setup_trst_test();
   pinbus_set(1'b1);
   net_open({CHAIN_SLOT});
   setup_expect_ready('0, "chain SIB open");
+  seg_write(CHAIN_SLOT, setup_random_value(CHAIN_SLOT));
+  reads = u_otp.read_count;
   tap_reset();
-  wait_cycles(2);
-  setup_expect_ready('1, "after Test-Logic-Reset, which closes the chain SIB");
+  repair_expect_reload(reads, "load restarted by Test-Logic-Reset");
   pinbus_get(pinbus);
   if (pinbus !== 1'b0) tb_error("pin-bus enable still set after Test-Logic-Reset");
   tap_ir(IR_SETUP);
