@@ -35,6 +35,16 @@ static const reg_entry_t registers[] = {
     SINGLE(UNFUSED),
     ARRAY(BIST_STATUS, SHK_NUM_CTRLS),
     SINGLE(NODE_STATUS),
+/* Registers a header does not give are left out here, and the header test reports them. */
+#ifdef SHK_LBIST_STATUS_OFFSET
+    SINGLE(LBIST_STATUS),
+#endif
+#ifdef SHK_AUTH_STATUS_OFFSET
+    SINGLE(AUTH_STATUS),
+#endif
+#ifdef SHK_AUTH_CTRL_OFFSET
+    SINGLE(AUTH_CTRL),
+#endif
     ARRAY(REPAIR_STATUS, SHK_NUM_MEMS),
     ARRAY(FAILLOG_HEAD, SHK_NUM_CTRLS),
     ARRAY(FAILLOG_POP, SHK_NUM_CTRLS),
@@ -44,6 +54,12 @@ static const field_entry_t fields[] = {
     FIELD("BUILD.ist_en", SHK_BUILD_IST_EN),
     FIELD("BUILD.bira_en", SHK_BUILD_BIRA_EN),
     FIELD("BUILD.compare_en", SHK_BUILD_COMPARE_EN),
+#ifdef SHK_BUILD_LBIST_EN_SHIFT
+    FIELD("BUILD.lbist_en", SHK_BUILD_LBIST_EN),
+#endif
+#ifdef SHK_BUILD_AUTH_EN_SHIFT
+    FIELD("BUILD.auth_en", SHK_BUILD_AUTH_EN),
+#endif
     FIELD("BUILD.latency", SHK_BUILD_LATENCY),
     FIELD("IST_CTRL.start", SHK_IST_CTRL_START),
     FIELD("IST_CTRL.lock", SHK_IST_CTRL_LOCK),
@@ -58,6 +74,10 @@ static const field_entry_t fields[] = {
     FIELD("IRQ_ENABLE.ist_done", SHK_IRQ_IST_DONE),
     FIELD("IRQ_ENABLE.bist_done", SHK_IRQ_BIST_DONE),
     FIELD("IRQ_ENABLE.fuse_done", SHK_IRQ_FUSE_DONE),
+#ifdef SHK_IRQ_LBIST_DONE_SHIFT
+    FIELD("IRQ_STATUS.lbist_done", SHK_IRQ_LBIST_DONE),
+    FIELD("IRQ_ENABLE.lbist_done", SHK_IRQ_LBIST_DONE),
+#endif
     FIELD("FUSE_STATUS.load_busy", SHK_FUSE_STATUS_LOAD_BUSY),
     FIELD("FUSE_STATUS.load_done", SHK_FUSE_STATUS_LOAD_DONE),
     FIELD("FUSE_STATUS.load_error", SHK_FUSE_STATUS_LOAD_ERROR),
@@ -81,6 +101,20 @@ static const field_entry_t fields[] = {
 /* A header without the split field leaves it out here, and the header test reports it. */
 #ifdef SHK_NODE_STATUS_SPLIT_SHIFT
     FIELD("NODE_STATUS.split", SHK_NODE_STATUS_SPLIT),
+#endif
+#ifdef SHK_LBIST_STATUS_BUSY_SHIFT
+    FIELD("LBIST_STATUS.busy", SHK_LBIST_STATUS_BUSY),
+    FIELD("LBIST_STATUS.done", SHK_LBIST_STATUS_DONE),
+    FIELD("LBIST_STATUS.refused", SHK_LBIST_STATUS_REFUSED),
+    FIELD("LBIST_STATUS.overrun", SHK_LBIST_STATUS_OVERRUN),
+#endif
+#ifdef SHK_AUTH_STATUS_STATE_SHIFT
+    FIELD("AUTH_STATUS.state", SHK_AUTH_STATUS_STATE),
+    FIELD("AUTH_STATUS.failures", SHK_AUTH_STATUS_FAILURES),
+    FIELD("AUTH_STATUS.ready", SHK_AUTH_STATUS_READY),
+#endif
+#ifdef SHK_AUTH_CTRL_RELOCK_SHIFT
+    FIELD("AUTH_CTRL.relock", SHK_AUTH_CTRL_RELOCK),
 #endif
     FIELD("REPAIR_STATUS.status", SHK_REPAIR_STATUS_STATUS),
     FIELD("REPAIR_STATUS.changed", SHK_REPAIR_STATUS_CHANGED),

@@ -318,6 +318,34 @@ task automatic repair_read_chain(input string step);
   if (tb_error_count != errors_before) tb_error($sformatf("%s: repair chain differs", step));
 endtask
 
+// RESTARTED LOAD
+// A change of master that closes the open chain SIB restarts the fuse load.
+// The load reads the whole OTP again and holds every memory until it ends, and
+// the chain then holds the fuse content, whatever the interrupted scan shifted.
+task automatic repair_expect_reload(input int reads_before, input string step,
+                                    input int limit = 4 * LOAD_LIMIT);
+  int waited = 0;
+  int reads;
+  while (o_mem_ready !== '1 && waited < limit) begin
+    @(negedge clk);
+    waited++;
+    if (o_mem_ready !== '0 && o_mem_ready !== '1) begin
+      tb_error($sformatf("%s: o_mem_ready %b during the restarted load", step, o_mem_ready));
+      break;
+    end
+  end
+  reads = u_otp.read_count - reads_before;
+  if (o_mem_ready !== '1) tb_error($sformatf("%s: memories not ready %0d cycles later", step, limit));
+  if (reads < OTP_WORDS) begin
+    tb_error($sformatf("%s: %0d OTP reads, the restarted load reads all %0d words", step, reads,
+                       OTP_WORDS));
+  end
+  $display("%s: memories ready after %0d cycles and %0d OTP reads", step, waited, reads);
+  repair_expect_load();
+  repair_sync();
+  repair_check_ports(step);
+endtask
+
 // After a reset: the load, its time, then the status and chain against the decoder
 task automatic do_repair_load(input bit read_chain);
   logic [1023:0] status;

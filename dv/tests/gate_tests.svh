@@ -44,6 +44,7 @@ task automatic test_gate_reset_x();
     gate_check_known("o_apb_pready", 64'(o_apb_pready), 1, cycle);
     gate_check_known("o_apb_pslverr", 64'(o_apb_pslverr), 1, cycle);
     gate_check_known("o_irq", 64'(o_irq), 1, cycle);
+    gate_check_known("o_auth_nonce_req", 64'(o_auth_nonce_req), 1, cycle);
   end
   $display("checked %0d output bits over %0d cycles after reset", gate_checked_bits,
            GATE_RESET_CYCLES);

@@ -769,6 +769,9 @@ function automatic void spec_registers(output spec_reg_t regs[$]);
       '{"UNFUSED", 1, 'h028, 0},
       '{"BIST_STATUS", 3, 'h030, 4},
       '{"NODE_STATUS", 1, 'h040, 0},
+      '{"LBIST_STATUS", 1, 'h044, 0},
+      '{"AUTH_STATUS", 1, 'h048, 0},
+      '{"AUTH_CTRL", 1, 'h04C, 0},
       '{"REPAIR_STATUS", 24, 'h080, 4},
       '{"FAILLOG_HEAD", 3, 'h100, 8},
       '{"FAILLOG_POP", 3, 'h104, 8}
@@ -780,6 +783,8 @@ function automatic void spec_fields(output spec_field_t fields[$]);
       '{"BUILD.ist_en", 0, 1},
       '{"BUILD.bira_en", 1, 1},
       '{"BUILD.compare_en", 2, 1},
+      '{"BUILD.lbist_en", 3, 1},
+      '{"BUILD.auth_en", 4, 1},
       '{"BUILD.latency", 8, 8},
       '{"IST_CTRL.start", 0, 1},
       '{"IST_CTRL.lock", 1, 1},
@@ -794,6 +799,8 @@ function automatic void spec_fields(output spec_field_t fields[$]);
       '{"IRQ_ENABLE.ist_done", 0, 1},
       '{"IRQ_ENABLE.bist_done", 1, 1},
       '{"IRQ_ENABLE.fuse_done", 2, 1},
+      '{"IRQ_STATUS.lbist_done", 3, 1},
+      '{"IRQ_ENABLE.lbist_done", 3, 1},
       '{"FUSE_STATUS.load_busy", 0, 1},
       '{"FUSE_STATUS.load_done", 1, 1},
       '{"FUSE_STATUS.load_error", 2, 1},
@@ -815,6 +822,14 @@ function automatic void spec_fields(output spec_field_t fields[$]);
       '{"NODE_STATUS.overrun", 8, 8},
       '{"NODE_STATUS.framing", 16, 8},
       '{"NODE_STATUS.split", 24, 8},
+      '{"LBIST_STATUS.busy", 0, 1},
+      '{"LBIST_STATUS.done", 1, 1},
+      '{"LBIST_STATUS.refused", 2, 1},
+      '{"LBIST_STATUS.overrun", 8, 8},
+      '{"AUTH_STATUS.state", 0, 2},
+      '{"AUTH_STATUS.failures", 2, 2},
+      '{"AUTH_STATUS.ready", 4, 1},
+      '{"AUTH_CTRL.relock", 0, 1},
       '{"REPAIR_STATUS.status", 0, 2},
       '{"REPAIR_STATUS.changed", 2, 1},
       '{"REPAIR_STATUS.unfused", 3, 1},
@@ -827,7 +842,8 @@ endfunction
 
 function automatic bit reg_read_only(string name);
   return name != "IST_CTRL" && name != "IST_PROG_ADDR" && name != "IST_RESULT_ADDR" &&
-      name != "IRQ_STATUS" && name != "IRQ_ENABLE" && name != "FUSE_CMD" && name != "FAILLOG_POP";
+      name != "IRQ_STATUS" && name != "IRQ_ENABLE" && name != "FUSE_CMD" && name != "FAILLOG_POP" &&
+      name != "AUTH_CTRL";
 endfunction
 
 // The header against the specification's table
@@ -884,7 +900,7 @@ task automatic test_ist_regs();
       'h01C,
       'h02C,
       'h03C,
-      'h044,
+      'h050,
       'h07C,
       'h0E0,
       'h0FC,
@@ -908,7 +924,8 @@ task automatic test_ist_regs();
 
   // reset values after the fuse load of a blank fuse
   reg_expect("BUILD", reg_put("BUILD.ist_en", IST_EN) | reg_put("BUILD.bira_en", BIRA_EN) | reg_put(
-             "BUILD.compare_en", COMPARE_EN) | reg_put("BUILD.latency", spec_latency(0)));
+             "BUILD.compare_en", COMPARE_EN) | reg_put("BUILD.lbist_en", LBIST_EN) | reg_put(
+             "BUILD.auth_en", AUTH_EN) | reg_put("BUILD.latency", spec_latency(0)));
   reg_expect("IST_CTRL", 0);
   reg_expect("IST_STATUS", 0);
   reg_expect("IST_PROG_ADDR", 0);
@@ -920,6 +937,9 @@ task automatic test_ist_regs();
   reg_expect("UNFUSED", 0);
   for (int c = 0; c < CONTROLLERS; c++) reg_expect("BIST_STATUS", 0, c);
   reg_expect("NODE_STATUS", 0);
+  reg_expect("LBIST_STATUS", 0);
+  reg_expect("AUTH_STATUS", 0);
+  reg_expect("AUTH_CTRL", 0);
   for (int m = 0; m < MEMORIES; m++) reg_expect("REPAIR_STATUS", 3, m);
   for (int c = 0; c < CONTROLLERS; c++) begin
     reg_expect("FAILLOG_HEAD", 0, c);
@@ -950,7 +970,7 @@ task automatic test_ist_regs();
     reg_expect("IST_RESULT_ADDR", random & 32'hFFFF_FFFC);
     random = $urandom();
     reg_write("IRQ_ENABLE", random);
-    reg_expect("IRQ_ENABLE", random & 32'h7);
+    reg_expect("IRQ_ENABLE", random & 32'hF);
   end
   reg_write("IRQ_ENABLE", 0);
   reg_write("IST_PROG_ADDR", 0);
