@@ -31,4 +31,5 @@ shk_ist_write.sv
 shk_ist.sv
 shk_regs.sv
 shk_lbist.sv
+shk_lbist_mux.sv
 shk_top.sv

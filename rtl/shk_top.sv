@@ -389,14 +389,23 @@ module shk_top
       .o_done_set(lbist_done_set)
     );
 
-    // Both sources hold the core controls low when the owner changes, so the select
-    // register makes no pulse.
-    for (genvar n = 0; n < NUM_NODES; n++) begin : g_core_port
-      assign o_core_scan_in[n] = lbist_own[n] ? lbist_scan_in : node_scan_in[n];
-      assign o_core_scan_en[n] = lbist_own[n] ? lbist_scan_en : node_scan_en[n];
-      assign o_core_shift_en[n] = lbist_own[n] ? lbist_shift_en : node_shift_en[n];
-      assign o_core_capture_req[n] = lbist_own[n] ? lbist_capture_req[n] : node_capture_req[n];
-    end
+    shk_lbist_mux u_core_mux (
+      .clk(clk),
+      .i_rst_n(i_rst_n),
+      .i_own(lbist_own),
+      .i_lbist_scan_in(lbist_scan_in),
+      .i_lbist_scan_en(lbist_scan_en),
+      .i_lbist_shift_en(lbist_shift_en),
+      .i_lbist_capture_req(lbist_capture_req),
+      .i_node_scan_in(node_scan_in),
+      .i_node_scan_en(node_scan_en),
+      .i_node_shift_en(node_shift_en),
+      .i_node_capture_req(node_capture_req),
+      .o_core_scan_in(o_core_scan_in),
+      .o_core_scan_en(o_core_scan_en),
+      .o_core_shift_en(o_core_shift_en),
+      .o_core_capture_req(o_core_capture_req)
+    );
 
     assign seg_lock[SEG_LBIST_SIG] = sig_lock;
     assign seg_lock[SEG_LBIST_STATUS] = 1'b0;
@@ -754,17 +763,5 @@ module shk_top
     .i_auth_status(auth_status),
     .o_auth_relock(auth_relock)
   );
-
-  // ASSERTIONS
-  if (LBIST_EN) begin : g_core_port_check
-    for (genvar n = 0; n < NUM_NODES; n++) begin : g_core
-      a_switch_lbist_quiet : assert property (@(posedge clk) disable iff (!i_rst_n)
-        (lbist_own[n] != $past(lbist_own[n]))
-        |-> !lbist_scan_en && !lbist_shift_en && !lbist_capture_req[n]);
-
-      a_take_node_quiet : assert property (@(posedge clk) disable iff (!i_rst_n)
-        $rose(lbist_own[n]) |-> !node_scan_en[n] && !node_shift_en[n] && !node_capture_req[n]);
-    end
-  end
 
 endmodule
