@@ -36,7 +36,7 @@ kept_units "$list"
 # SYNTHESIS
 # The reports of an earlier run must not stand in for those of this one.
 mkdir -p "$out"
-rm -f "$out"/{results,cells,estimate,worst_path,hold_loop,report}.txt "$out/$top.v"
+rm -f "$out"/{results,cells,estimate,worst_path,hold_loop,tap_path,report}.txt "$out/$top.v"
 log=$out/synth.log
 if ! gatesyn "$tools/synth.tcl" "$out" "$top" "$list" "$lib" "$lef" "$sdc" "$threads" \
   "${keep[@]}" >"$log" 2>&1; then
@@ -109,6 +109,7 @@ if top in own:
 # Each row counts the unit's own cells, without the kept units inside it.
 rows = [
     ("tap", "shk_tap", None, 400, "estimate"),
+    ("auth", "shk_auth", None, 1600, "estimate"),
     ("cfg top and SIBs", "shk_cfg", None, 600, "estimate"),
     ("pipe", "shk_pipe", None, None, ""),
     ("node, 16 channels", "shk_node", None, 2500, "limit"),
@@ -121,6 +122,8 @@ rows = [
     ("rep", "shk_rep", None, 2000, "estimate"),
     ("ist", "shk_ist", None, 4000, "estimate"),
     ("regs", "shk_regs", None, 1200, "estimate"),
+    ("lbist", "shk_lbist", None, 2500, "estimate"),
+    ("lbist port muxes", "shk_lbist_mux", None, 150, "estimate"),
 ]
 over_limit = False
 lines = [f"{'unit':<22} {'instances':>9} {'largest':>9} {'target':>7}  result"]
@@ -140,6 +143,7 @@ for label, name, ctrl, target, kind in rows:
         over_limit |= kind == "limit"
     lines.append(f"{label:<22} {len(found):>9} {largest:>9} {target or '-':>7}  {result}")
 if top in own:
+    lines.append(f"{'top, glue and buffers':<22} {1:>9} {own[top]:>9} {'-':>7}")
     lines += ["", f"whole block: {total(top)} cells"]
 
 # TIMING
@@ -171,6 +175,7 @@ def margin(slack):
 
 worst = checked("worst_path.txt")
 hold = checked("hold_loop.txt")
+tap = checked("tap_path.txt")
 if hold and not (hold[0].startswith("i_mem_rdata") and hold[1].startswith("o_mem_ce")):
     problems.append("hold_loop.txt does not run from the read data to the enables")
     hold = None
@@ -191,6 +196,8 @@ if worst:
     lines.append(f"  worst path    {worst[2]:7.3f} ns  {margin(worst[2])}, {worst[0]} to {worst[1]}")
 if hold:
     lines.append(f"  hold loop     {hold[2]:7.3f} ns  {margin(hold[2])}, {hold[0]} to {hold[1]}")
+if tap:
+    lines.append(f"  through TAP   {tap[2]:7.3f} ns  {margin(tap[2])}, {tap[0]} to {tap[1]}")
 
 open(f"{out}/report.txt", "w").write("\n".join(lines) + "\n")
 print("\n".join(lines))

@@ -40,4 +40,8 @@ report_checks -digits 3 > $out/worst_path.txt
 report_checks -from [get_ports i_mem_rdata*] -to [get_ports o_mem_ce*] -digits 3 \
   > $out/hold_loop.txt
 
+# The worst path through the TAP, whose lock gating sits between the pins and the
+# setup network's master select.
+report_checks -through [get_cells u_tap/*] -digits 3 > $out/tap_path.txt
+
 write_netlist $out/$top.v
