@@ -24,18 +24,18 @@ line is gone.
 .. csv-table::
    :header: "Id", "Unit", "Location", "Old text", "New text", "Catching test", "Result"
 
-   "M001", "tap", "rtl/shk_tap.sv:152", "assign in_reset_state = (state_r == TEST_LOGIC_RESET);", "assign in_reset_state = (state_r != TEST_LOGIC_RESET);", "setup_trst", "killed"
-   "M002", "tap", "rtl/shk_tap.sv:77", ".RESET(1'b0)", ".RESET(1'b1)", "proof", "equivalent"
+   "M001", "tap", "rtl/shk_tap.sv:156", "assign in_reset_state = (state_r == TEST_LOGIC_RESET);", "assign in_reset_state = (state_r != TEST_LOGIC_RESET);", "setup_trst", "killed"
+   "M002", "tap", "rtl/shk_tap.sv:81", ".RESET(1'b0)", ".RESET(1'b1)", "proof", "equivalent"
    "M003", "cfg", "rtl/shk_cfg_seg.sv:26", "shift_nxt = (shift_r & ~RO_MASK) | (i_ro_value & RO_MASK);", "shift_nxt = (shift_r & ~RO_MASK) | (i_ro_value | RO_MASK);", "setup_readback", "killed"
    "M004", "cfg", "rtl/shk_cfg_seg.sv:27", "end else if (i_sel && i_scan_ctl.shift) begin", "end else if (!(i_sel && i_scan_ctl.shift)) begin", "setup_readback", "killed"
    "M005", "cfg", "rtl/shk_cfg_sib.sv:31", "open_r <= 1'b0;", "open_r <= 1'b1;", "setup_readback", "killed"
    "M006", "pipe", "rtl/shk_pipe.sv:96", "if (i_node_enable[n]) latency = latency + LATENCY_W'(SELECT_EXTRA);", "if (!(i_node_enable[n])) latency = latency + LATENCY_W'(SELECT_EXTRA);", "net_bypass_latency", "killed"
    "M007", "pipe", "rtl/shk_pipe.sv:34", "in_r.valid <= 1'b0;", "in_r.valid <= 1'b1;", "net_bypass_latency", "killed"
-   "M008", "node", "rtl/shk_node.sv:281", "end else if (request_r && (wait_r != cfg.window)) begin", "end else if (request_r || (wait_r != cfg.window)) begin", "net_capture_late", "killed"
-   "M009", "node", "rtl/shk_node.sv:334", "shift_r <= 1'b0;", "shift_r <= 1'b1;", "net_six_nodes", "killed"
-   "M010", "node", "rtl/shk_node.sv:150", "assign take = i_bus.valid && cfg.enable && !framing_r;", "assign take = i_bus.valid && cfg.enable || !framing_r;", "net_six_nodes", "killed"
-   "M011", "node", "rtl/shk_node.sv:221", "assign field_base = (phase_r == PH_MASK) ? cfg.mask_offset[OFFSET_W-1:BIT_W]", "assign field_base = (phase_r != PH_MASK) ? cfg.mask_offset[OFFSET_W-1:BIT_W]", "net_six_nodes", "killed"
-   "M012", "node", "rtl/shk_node.sv:336", "insert_r <= 1'b0;", "insert_r <= 1'b1;", "net_idle_passthrough", "killed"
+   "M008", "node", "rtl/shk_node.sv:282", "end else if (request_r && (wait_r != cfg.window)) begin", "end else if (request_r || (wait_r != cfg.window)) begin", "net_capture_late", "killed"
+   "M009", "node", "rtl/shk_node.sv:335", "shift_r <= 1'b0;", "shift_r <= 1'b1;", "net_six_nodes", "killed"
+   "M010", "node", "rtl/shk_node.sv:151", "assign take = i_bus.valid && cfg.enable && !framing_r;", "assign take = i_bus.valid && cfg.enable || !framing_r;", "net_six_nodes", "killed"
+   "M011", "node", "rtl/shk_node.sv:222", "assign field_base = (phase_r == PH_MASK) ? cfg.mask_offset[OFFSET_W-1:BIT_W]", "assign field_base = (phase_r != PH_MASK) ? cfg.mask_offset[OFFSET_W-1:BIT_W]", "net_six_nodes", "killed"
+   "M012", "node", "rtl/shk_node.sv:337", "insert_r <= 1'b0;", "insert_r <= 1'b1;", "net_idle_passthrough", "killed"
    "M014", "mbc", "rtl/shk_mbc.sv:423", "if (!quiet) begin", "if (!(!quiet)) begin", "mem_programmed", "killed"
    "M015", "mbc", "rtl/shk_mbc.sv:289", "assign row_mask = ~(ALL_ONES << row_bits_r);", "assign row_mask = (ALL_ONES << row_bits_r);", "mem_programmed", "killed"
    "M016", "mbc", "rtl/shk_mbc.sv:283", "(MEM_TABLE[FIRST+j].row_bits > next_row_bits)) begin", "(MEM_TABLE[FIRST+j].row_bits >= next_row_bits)) begin", "proof", "equivalent"
@@ -45,15 +45,23 @@ line is gone.
    "M020", "col", "rtl/shk_col.sv:250", "inside_r <= 1'b0;", "inside_r <= 1'b1;", "mem_reset_lat2", "killed"
    "M021", "bira", "rtl/shk_bira.sv:158", "captured_valid_r <= 1'b0;", "captured_valid_r <= 1'b1;", "proof", "equivalent"
    "M024", "bira", "rtl/shk_bira_fifo.sv:77", ".i_re(1'b1),", ".i_re(1'b0),", "mem_faillog_drain", "killed"
-   "M025", "ist", "rtl/shk_ist.sv:433", "end else if (drain_r != '0) begin", "end else if (drain_r == '0) begin", "ist_play_stream", "killed"
+   "M025", "ist", "rtl/shk_ist.sv:445", "end else if (drain_r != '0) begin", "end else if (drain_r == '0) begin", "ist_play_stream", "killed"
    "M026", "ist", "rtl/shk_ist_fifo.sv:39", "assign o_head_valid = (count_r != '0) & ~fresh_r;", "assign o_head_valid = (count_r != '0) & fresh_r;", "ist_play_stream", "killed"
    "M027", "ist", "rtl/shk_ist_fetch.sv:89", "& (32'(window_r) + 32'(burst_words) <= WINDOW);", "| (32'(window_r) + 32'(burst_words) <= WINDOW);", "ist_play_stream", "killed"
-   "M028", "regs", "rtl/shk_regs.sv:287", "start_r <= 1'b0;", "start_r <= 1'b1;", "ist_regs", "killed"
+   "M028", "regs", "rtl/shk_regs.sv:327", "start_r <= 1'b0;", "start_r <= 1'b1;", "ist_regs", "killed"
    "M030", "rep", "rtl/shk_rep_prog.sv:311", "if (ptr_r == FUSE_END) begin", "if (!(ptr_r == FUSE_END)) begin", "fuse_verify_program", "killed"
    "M031", "rep", "rtl/shk_rep_prog.sv:165", "assign is_start = (encode_r == ENC_HEAD) & (count_r == '0);", "assign is_start = (encode_r == ENC_HEAD) | (count_r == '0);", "fuse_verify_program", "killed"
    "M032", "rep", "rtl/shk_rep_prog.sv:168", "assign o_walk_step = go & (encode_r == ENC_BODY);", "assign o_walk_step = go | (encode_r == ENC_BODY);", "fuse_verify_program", "killed"
    "M033", "rep", "rtl/shk_rep_parse.sv:155", "failed = 1'b1;", "failed = 1'b0;", "fuse_load_error", "killed"
    "M034", "bira_engine", "rtl/shk_bira_candidate.sv:80", "assign io_shortage = ((first_open | last_open) & (&i_value.io_en))", "assign io_shortage = ((first_open | last_open) | (&i_value.io_en))", "engine_random", "killed"
+   "M035", "lbist", "rtl/shk_top.sv:473", "assign start_block[c] = chain_busy | analysis_busy[c];", "assign start_block[c] = chain_busy & analysis_busy[c];", "mem_chain_lock", "killed"
+   "M036", "lbist", "rtl/shk_lbist.sv:318", "end else if (compact) begin", "end else if (!(compact)) begin", "lbist_signatures", "killed"
+   "M037", "lbist", "rtl/shk_lbist.sv:166", "assign overrun_end = timeout && !load_next;", "assign overrun_end = timeout && load_next;", "lbist_overrun", "killed"
+   "M038", "lbist", "rtl/shk_lbist.sv:237", "last_load_r <= 1'b0;", "last_load_r <= 1'b1;", "proof", "equivalent"
+   "M039", "auth", "rtl/shk_tap.sv:224", "assign o_pinbus_en = tap_open & pinbus_en_r;", "assign o_pinbus_en = tap_open | pinbus_en_r;", "ist_play_stream", "killed"
+   "M040", "auth", "rtl/shk_auth_present.sv:59", "assign o_done = (round_r == ROUND_FINAL);", "assign o_done = (round_r != ROUND_FINAL);", "auth_unlock", "killed"
+   "M041", "auth", "rtl/shk_auth_present.sv:126", "| ({AUTH_BLOCK_W{in_round}} & permuted)", "| ({AUTH_BLOCK_W{in_round}} | permuted)", "auth_unlock", "killed"
+   "M042", "auth", "rtl/shk_tap.sv:63", ".RESET(1'b1)", ".RESET(1'b0)", "proof", "equivalent"
 
 Checkers on planted bugs
 ------------------------

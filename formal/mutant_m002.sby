@@ -6,10 +6,11 @@ abc pdr
 
 [script]
 # MUTANT COPY
-# Row M002 of doc/mutants.rst, applied to its line only. The unrenamed copy is kept under
-# mutant/ so that it can be compared with the copy of the mutant runner.
+# Row M002 of doc/mutants.rst, applied to its line only: the RESET line just above the TRST
+# synchronizer's instance name. The unrenamed copy is kept under mutant/ so that it can be
+# compared with the copy of the mutant runner.
 ! mkdir -p mutant
-! sed "77s/^\( *\)\.RESET(1'b0)\$/\1.RESET(1'b1)/" shk_tap.sv > mutant/shk_tap.sv
+! line=$(($(grep -n '^  ) u_sync_trst ($' shk_tap.sv | cut -d: -f1) - 1)) && sed "${line}s/^\( *\)\.RESET(1'b0)\$/\1.RESET(1'b1)/" shk_tap.sv > mutant/shk_tap.sv
 ! test "$(diff shk_tap.sv mutant/shk_tap.sv | grep -c '^[<>]')" = 2
 
 # The proof takes no implications, so the concurrent assertions are cut from both copies.

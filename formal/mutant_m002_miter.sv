@@ -8,7 +8,9 @@ module mutant_m002_miter
   input logic i_tck,
   input logic i_tms,
   input logic i_tdi,
-  input logic i_scan_tdo
+  input logic i_scan_tdo,
+  input logic i_auth_open,
+  input logic i_auth_tdo
 );
 
   // DESIGN
@@ -17,6 +19,7 @@ module mutant_m002_miter
   scan_strobe_t golden_scan;
   logic golden_owner;
   logic golden_pinbus_en;
+  scan_strobe_t golden_auth_scan;
 
   shk_tap u_golden (
     .clk(clk),
@@ -30,7 +33,10 @@ module mutant_m002_miter
     .o_scan(golden_scan),
     .i_scan_tdo(i_scan_tdo),
     .o_owner(golden_owner),
-    .o_pinbus_en(golden_pinbus_en)
+    .o_pinbus_en(golden_pinbus_en),
+    .i_auth_open(i_auth_open),
+    .o_auth_scan(golden_auth_scan),
+    .i_auth_tdo(i_auth_tdo)
   );
 
   // MUTANT
@@ -39,6 +45,7 @@ module mutant_m002_miter
   scan_strobe_t mutant_scan;
   logic mutant_owner;
   logic mutant_pinbus_en;
+  scan_strobe_t mutant_auth_scan;
 
   shk_tap_m002 u_mutant (
     .clk(clk),
@@ -52,7 +59,10 @@ module mutant_m002_miter
     .o_scan(mutant_scan),
     .i_scan_tdo(i_scan_tdo),
     .o_owner(mutant_owner),
-    .o_pinbus_en(mutant_pinbus_en)
+    .o_pinbus_en(mutant_pinbus_en),
+    .i_auth_open(i_auth_open),
+    .o_auth_scan(mutant_auth_scan),
+    .i_auth_tdo(i_auth_tdo)
   );
 
   // RESET AT START
@@ -80,6 +90,7 @@ module mutant_m002_miter
       a_scan : assert (golden_scan == mutant_scan);
       a_owner : assert (golden_owner == mutant_owner);
       a_pinbus_en : assert (golden_pinbus_en == mutant_pinbus_en);
+      a_auth_scan : assert (golden_auth_scan == mutant_auth_scan);
     end
   end
 

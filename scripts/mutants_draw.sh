@@ -200,6 +200,8 @@ fi
 last=$(grep -oE '^   "M[0-9]+"' "$table" | grep -oE '[0-9]+' | sort -n | tail -n 1 || true)
 next=$((10#${last:-0} + 1))
 quote() { printf '"%s"' "${1//\"/\"\"}"; }
+rows=$(mktemp)
+trap 'rm -f "$rows"' EXIT
 while IFS= read -r location; do
   file=${location%:*}
   line=${location##*:}
@@ -208,7 +210,15 @@ while IFS= read -r location; do
   new=$(cut -f5 <<<"$row")
   printf '   %s, %s, %s, %s, %s, %s, %s\n' "$(quote "$(printf 'M%03d' "$next")")" "$(quote "$unit")" \
     "$(quote "$location")" "$(quote "$old")" "$(quote "$new")" "$(quote "$test_name")" \
-    "$(quote "not run")" >>"$table"
+    "$(quote "not run")" >>"$rows"
   next=$((next + 1))
 done <<<"$chosen"
+
+# New rows go after the last row of the table, ahead of any section that follows it.
+last_row=$(grep -nE '^   "M[0-9]+",' "$table" | tail -n 1 | cut -d: -f1 || true)
+if [ -n "$last_row" ]; then
+  sed -i "${last_row}r $rows" "$table"
+else
+  cat "$rows" >>"$table"
+fi
 echo "mutants_draw: added $count rows for unit '$unit' to doc/mutants.rst"
