@@ -1907,7 +1907,9 @@ shifted in place like the repair chain. Position 0 is bit 0 of core 0's MISR,
 and bits ``32n + 31`` to ``32n`` of the segment are core ``n``'s MISR. Reading
 the signatures therefore also replaces them with the bits shifted in. The SIB
 of slot 82 is locked while ``busy`` is 1 and in the Update-DR cycle of any
-start command, so the signatures never shift during a run.
+start command, accepted, refused or ignored. Like the locked repair-chain SIB
+it then captures 0 and closes at Update-DR, so the signatures never shift
+during a run.
 
 Stimulus
 ~~~~~~~~

@@ -5,6 +5,8 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "core_function.h"
+
 #define NODES 8
 #define CHANNELS 16
 #define CHAIN_MAX 1024
@@ -164,29 +166,6 @@ static uint8_t *bus_valid;
 static uint16_t *bus_data;
 static uint16_t *bus_care;
 
-/* HASHES
- * The core model in the testbench implements the same functions. */
-static uint32_t mix(uint32_t x) {
-  x ^= x >> 16;
-  x *= 0x7FEB352Du;
-  x ^= x >> 15;
-  x *= 0x846CA68Bu;
-  x ^= x >> 16;
-  return x;
-}
-
-static int fill_bit(uint32_t seed, int node, int channel, int position) {
-  uint32_t x = seed * 0x9E3779B1u + (uint32_t)(node * CHANNELS + channel) * 0x85EBCA77u +
-               (uint32_t)position * 0xC2B2AE3Du;
-  return (int)(mix(x) & 1u);
-}
-
-static int capture_bit(uint32_t capture, int node, int channel, int position) {
-  uint32_t x = capture * 0x27D4EB2Fu + (uint32_t)(node * CHANNELS + channel) * 0x85EBCA77u +
-               (uint32_t)position * 0xC2B2AE3Du + 0x165667B1u;
-  return (int)(mix(x) & 1u);
-}
-
 static void warn(const char *text, int node, long long cycle) {
   warnings++;
   if (warnings <= 20) {
@@ -338,7 +317,7 @@ void stream_core_fill(int node, int seed) {
   for (int ch = 0; ch < CHANNELS; ch++) {
     c->head[ch] = 0;
     for (int p = 0; p < c->length[ch]; p++)
-      c->ring[ch][p] = (uint8_t)fill_bit((uint32_t)seed, node, ch, p);
+      c->ring[ch][p] = (uint8_t)core_fill_bit((uint32_t)seed, node, ch, p);
   }
 }
 
@@ -412,17 +391,8 @@ static void core_shift(int n, uint16_t scan_in) {
 
 static void core_capture(int n, int use_injects) {
   core_t *c = &model.core[n];
-  uint8_t old[CHAIN_MAX];
-  for (int ch = 0; ch < CHANNELS; ch++) {
-    int length = c->length[ch];
-    for (int p = 0; p < length; p++) old[p] = c->ring[ch][(c->head[ch] + p) % length];
-    for (int p = 0; p < length; p++) {
-      int bit = old[p] ^ (old[(p + 1) % length] & old[(p + 2) % length]) ^
-                capture_bit(c->captures, n, ch, p);
-      c->ring[ch][p] = (uint8_t)bit;
-    }
-    c->head[ch] = 0;
-  }
+  for (int ch = 0; ch < CHANNELS; ch++)
+    core_chain_capture(c->ring[ch], &c->head[ch], c->length[ch], c->captures, n, ch);
   if (use_injects) {
     for (int i = 0; i < model.injects; i++) {
       inject_t *j = &model.inject[i];

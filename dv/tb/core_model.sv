@@ -21,6 +21,13 @@ module shk_core_model #(
     CLOCK_DROP
   } clock_state_t;
 
+  typedef enum int {
+    ACK_NORMAL,
+    ACK_STUCK_HIGH,  // acknowledge high whatever the request, no capture
+    ACK_NEVER,  // requests ignored, acknowledge low
+    ACK_SAME_CYCLE  // acknowledge in the first request cycle
+  } ack_mode_t;
+
   // CHAINS
   // Each chain is a ring. Position 0, at the scan output, is ring[head].
   bit ring[CHANNELS][MAX_LENGTH];
@@ -35,16 +42,21 @@ module shk_core_model #(
   int delay_at[int unsigned];  // acknowledge delay of one capture
   bit flip[longint unsigned];  // captured bits to invert, by capture, channel and position
   int unsigned captures = 0;
+  ack_mode_t ack_mode = ACK_NORMAL;
   clock_state_t clock_state = CLOCK_IDLE;
   int count = 0;
   int target = 0;
+  logic idle_before = 1'b1;  // clock controller idle at the last edge
 
   // ACTIVITY
   longint shift_count = 0;
   bit shift_in_capture = 1'b0;  // a shift was asked for in a capture cycle
 
   assign scan_out = out_bits;
-  assign capture_ack = ack_bit;
+  // The same-cycle answer is taken from registered state only, so the
+  // block never sees it change at the clock edge that samples it.
+  assign capture_ack = ack_bit |
+      (ack_mode == ACK_SAME_CYCLE && capture_req === 1'b1 && idle_before);
 
   initial begin
     for (int ch = 0; ch < CHANNELS; ch++) begin
@@ -117,6 +129,14 @@ module shk_core_model #(
     delay_at[capture] = delay < 1 ? 1 : delay;
   endtask
 
+  // 0 normal, 1 stuck high, 2 never rises, 3 same cycle
+  task automatic set_ack_mode(int mode);
+    ack_mode = ack_mode_t'(mode);
+    clock_state = CLOCK_IDLE;
+    idle_before <= 1'b1;
+    ack_bit <= (ack_mode == ACK_STUCK_HIGH);
+  endtask
+
   task automatic inject(int unsigned capture, int channel, int position);
     flip[flip_key(capture, channel, position)] = 1'b1;
   endtask
@@ -127,6 +147,7 @@ module shk_core_model #(
     flip.delete();
     shift_count = 0;
     shift_in_capture = 1'b0;
+    ack_mode = ACK_NORMAL;
   endtask
 
   // CAPTURE FUNCTION
@@ -166,11 +187,14 @@ module shk_core_model #(
       clock_state = CLOCK_IDLE;
       ack_bit <= 1'b0;
       count = 0;
+    end else if (ack_mode == ACK_STUCK_HIGH) begin
+      clock_state = CLOCK_IDLE;
+      ack_bit <= 1'b1;
     end else begin
       case (clock_state)
         CLOCK_IDLE: begin
-          if (capture_req === 1'b1) begin
-            target = delay_now();
+          if (capture_req === 1'b1 && ack_mode inside {ACK_NORMAL, ACK_SAME_CYCLE}) begin
+            target = ack_mode == ACK_SAME_CYCLE ? 1 : delay_now();
             count  = 1;
             if (count >= target) begin
               capture();
@@ -222,6 +246,7 @@ module shk_core_model #(
       else shift();
     end
     out_bits <= outputs();
+    idle_before <= clock_state == CLOCK_IDLE;
   end
 
 endmodule

@@ -364,14 +364,17 @@ task automatic net_scan_body(input seg_array_t wvalues, input slot_flags_t new_o
   end
 
   // model update
-  // The signature SIB keeps its state while a run is busy and in the
-  // Update-DR of a start command.
+  // The signature SIB is locked while a run is busy and in the Update-DR of a
+  // start command, so it closes.
   sig_locked = net_lbist_busy || (net_sib_open[LBIST_STATUS_SLOT] && wvalues[LBIST_STATUS_SLOT][0]);
   for (int s = 0; s < NUM_SLOTS; s++) begin
     if (net_sib_open[s] && seg_is_config(s)) net_config[s] = wvalues[s] & seg_mask(s);
   end
   for (int s = 0; s < NUM_SLOTS; s++) begin
-    if (s == LBIST_SIG_SLOT && sig_locked) continue;
+    if (s == LBIST_SIG_SLOT && sig_locked) begin
+      net_sib_open[s] = 1'b0;
+      continue;
+    end
     net_sib_open[s] = new_open[s] && !(s == CHAIN_SLOT && net_chain_locked) &&
         !(s >= LBIST_CONFIG_SLOT && !LBIST_EN);
   end
