@@ -9,3 +9,5 @@ checkers/node_order_check.sv
 checkers/rep_parse_check.sv
 checkers/rep_chain_check.sv
 checkers/hold_check.sv
+checkers/lbist_check.sv
+checkers/auth_check.sv

@@ -1,11 +1,11 @@
 #!/bin/bash
 # Runs every proof in formal/ that the formal target lists and prints one line per proof.
-# Exits 1 if any proof fails, errors, times out or is left undecided.
+# Exits 1 if any proof fails, errors, times out, is left undecided or does not run as listed.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${FORMAL_OUT:-$root/build/formal}
-limit_s=${PROOF_TIMEOUT_S:-300}
+limit_s=${PROOF_TIMEOUT_S:-600}
 
 # PROOFS
 # Name, then what the proof covers: unbounded, or the depth of a bounded check.
@@ -20,6 +20,11 @@ proofs=(
   "hold_cover depth 26"
   "mutant_m002 unbounded"
   "mutant_m021 unbounded"
+  "mutant_m038 unbounded"
+  "mutant_m042 unbounded"
+  "lbist unbounded"
+  "lbist_cover depth 70"
+  "auth unbounded"
 )
 
 mkdir -p "$out" || exit 1
@@ -29,6 +34,20 @@ for entry in "${proofs[@]}"; do
   scope=${entry#* }
   work=$out/$name
   rm -rf "$work"
+
+  # A proof listed as unbounded must run in prove mode, and a bounded one at its listed depth,
+  # so that a changed .sby cannot pass with less than the list claims.
+  file=$root/formal/$name.sby
+  if [ "$scope" = unbounded ]; then
+    claimed=$(grep -cx 'mode prove' "$file" 2>/dev/null)
+  else
+    claimed=$(grep -cx "depth ${scope#depth }" "$file" 2>/dev/null)
+  fi
+  if [ "${claimed:-0}" != 1 ]; then
+    printf '%-16s %-12s %4d s  %s\n' "$name" "$scope" 0 "ERROR ($name.sby does not run as listed)"
+    failed=1
+    continue
+  fi
   start=$(date +%s)
   (cd "$root/formal" && timeout "$limit_s" sby -f -d "$work" "$name.sby" >"$out/$name.log" 2>&1)
   code=$?
