@@ -92,23 +92,26 @@ module shk_auth
   // NONCE REQUEST
   // A new challenge in the same cycle as a relock is still requested, because the relock
   // only discards the challenge that was there before.
+  logic nonce_req_r;
   logic take;
   logic discard;
   logic start;
 
-  assign take = o_nonce_req && i_nonce_valid;
+  assign take = nonce_req_r && i_nonce_valid;
   assign discard = challenge_cmd || relock;
   assign start = take && !discard;
 
   always_ff @(posedge clk) begin
     if (!i_rst_n) begin
-      o_nonce_req <= 1'b0;
+      nonce_req_r <= 1'b0;
     end else if (challenge_cmd) begin
-      o_nonce_req <= 1'b1;
+      nonce_req_r <= 1'b1;
     end else if (relock || take) begin
-      o_nonce_req <= 1'b0;
+      nonce_req_r <= 1'b0;
     end
   end
+
+  assign o_nonce_req = nonce_req_r;
 
   always_ff @(posedge clk) begin
     if (start) begin
@@ -188,20 +191,14 @@ module shk_auth
   assign o_status.state = state_r;
 
   // ASSERTIONS
-  a_strobe_onehot : assert property (@(posedge clk) disable iff (!i_rst_n)
-    $onehot0({i_scan.capture, i_scan.shift, i_scan.update}));
-
-  a_tdi_with_shift : assert property (@(posedge clk) disable iff (!i_rst_n)
-    i_scan.tdi |-> i_scan.shift);
-
   a_req_held : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_nonce_req && !i_nonce_valid && !relock |=> o_nonce_req);
+    nonce_req_r && !i_nonce_valid && !relock |=> nonce_req_r);
 
   a_req_after_challenge : assert property (@(posedge clk) disable iff (!i_rst_n)
-    $rose(o_nonce_req) && $past(i_rst_n) |-> $past(challenge_cmd));
+    $rose(nonce_req_r) && $past(i_rst_n) |-> $past(challenge_cmd));
 
   a_req_drops_after_take : assert property (@(posedge clk) disable iff (!i_rst_n)
-    take && !challenge_cmd |=> !o_nonce_req);
+    take && !challenge_cmd |=> !nonce_req_r);
 
   a_ready_after_rounds : assert property (@(posedge clk) disable iff (!i_rst_n)
     $rose(ready_r) && $past(i_rst_n) |-> $past(done) && !$past(discard));

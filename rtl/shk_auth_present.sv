@@ -73,7 +73,9 @@ module shk_auth_present
   // KEY SCHEDULE
   // The key register needs no hold, because it reloads the static key whenever no round runs.
   // Its round-key half loads the key only at start and is 0 otherwise, so the round XOR below
-  // passes the state unchanged while idle and needs no mask.
+  // passes the state unchanged while idle and needs no mask. The one exception is the first
+  // idle cycle after an abort, which XORs the last round key in once. A discard also clears
+  // ready, so that state is never compared.
   logic [AUTH_KEY_W-1:0] key_r;
   logic [AUTH_KEY_W-1:0] key_load;
   logic [AUTH_KEY_W-1:0] key_rotated;

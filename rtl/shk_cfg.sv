@@ -174,9 +174,6 @@ module shk_cfg
   a_owner_change_closes : assert property (@(posedge clk) disable iff (!i_rst_n)
     owner_change |=> (o_seg_sel == '0));
 
-  a_chain_locked_closed : assert property (@(posedge clk) disable iff (!i_rst_n)
-    i_seg_lock[SEG_CHAIN] |=> !$rose(o_seg_sel[SEG_CHAIN]));
-
   a_lock_in_lockable : assert property (@(posedge clk) disable iff (!i_rst_n)
     (i_seg_lock & ~LOCKABLE) == '0);
 

@@ -47,7 +47,6 @@ module shk_lbist
   logic done_r;
   logic refused_r;
   logic [NUM_NODES-1:0] overrun_r;
-  logic done_set_r;
   logic [PRPG_W-1:0] prpg_r;
   logic [CHANNELS-1:0] scan_in_r;
   logic [NUM_NODES-1:0][MISR_W-1:0] misr_r;
@@ -252,7 +251,6 @@ module shk_lbist
       done_r <= 1'b0;
       refused_r <= 1'b0;
       overrun_r <= '0;
-      done_set_r <= 1'b0;
     end else begin
       if (start_accept) begin
         done_r <= 1'b0;
@@ -267,7 +265,6 @@ module shk_lbist
         end
         overrun_r <= overrun_r | overrun_hit;
       end
-      done_set_r <= run_end || start_refuse;
     end
   end
 
@@ -341,7 +338,7 @@ module shk_lbist
   assign o_shift_en = shift_en_r;
   assign o_capture_req = request_r;
   assign o_status = status;
-  assign o_done_set = done_set_r;
+  assign o_done_set = run_end || start_refuse;
 
   // ASSERTIONS
   a_shift_only_owned : assert property (@(posedge clk) disable iff (!i_rst_n)
@@ -370,7 +367,7 @@ module shk_lbist
   a_start_refused : assert property (@(posedge clk) disable iff (!i_rst_n)
     start && !busy && ((cfg.cores == '0) || (cfg.seed == '0)
                        || ((cfg.cores & i_node_blocked) != '0))
-    |=> refused_r && !busy && o_done_set);
+    |-> o_done_set ##1 refused_r && !busy);
 
   a_start_ignored_busy : assert property (@(posedge clk) disable iff (!i_rst_n)
     start && busy |=> (refused_r == $past(refused_r)));

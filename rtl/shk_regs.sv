@@ -528,8 +528,10 @@ module shk_regs
   a_relock_pulse : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_auth_relock |=> !o_auth_relock);
 
-  a_relock_built : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_auth_relock |-> AUTH_EN);
+  if (!AUTH_EN) begin : g_no_auth_check
+    a_relock_built : assert property (@(posedge clk) disable iff (!i_rst_n)
+      !o_auth_relock);
+  end
 
   a_pop_pulse : assert property (@(posedge clk) disable iff (!i_rst_n)
     (o_log_pop != '0) |=> (o_log_pop == '0));
