@@ -375,15 +375,15 @@ function automatic void lbist_check_trace();
   end
 endfunction
 
-// lbist_done is set in the cycle the run ends. The interrupt output may
-// follow it one cycle later.
+// lbist_done is set in the cycle the run ends, and the interrupt output
+// rises with it.
 function automatic void lbist_check_irq(longint end_cycle);
   longint rise;
   rise = -1;
   foreach (lb_irq_trace[i]) begin
     if (rise < 0 && lb_irq_trace[i] === 1'b1) rise = lb_trace_first + i;
   end
-  if (rise < end_cycle || rise > end_cycle + 1) begin
+  if (rise != end_cycle) begin
     tb_error($sformatf("o_irq rose in cycle %0d, the run ends in %0d", rise, end_cycle));
   end
 endfunction
