@@ -438,3 +438,44 @@ task automatic auth_pins_check(input longint last_taken, input longint first_ign
   end
   bus_returned.delete();
 endtask
+
+// Words on the pins that must be ignored, in a range that the sequencer words
+// of these tests never use, so a taken pin word stands out in the returned stream.
+function automatic void auth_pins_ignored_start(int words);
+  bus_check = 1'b0;
+  node_check = 1'b0;
+  bus_stream.delete();
+  for (int i = 0; i < words; i++) bus_stream.push_back({1'b1, 1'b0, 16'(16'hA000 + i % 1024)});
+  bus_start = bus_cycle + 2;
+  bus_playing = 1'b1;
+endfunction
+
+function automatic void auth_sequencer_words(int count, output logic [BUS_WIDTH-1:0] words[$]);
+  logic [BUS_WIDTH-1:0] word;
+  words.delete();
+  repeat (count) begin
+    do word = BUS_WIDTH'($urandom()); while (word[15:12] == 4'hA);
+    words.push_back(word);
+  end
+endfunction
+
+// Every word returned so far must be the next word of the PLAY.
+function automatic int auth_played_prefix(logic [BUS_WIDTH-1:0] played[$], string step);
+  foreach (bus_returned[i]) begin
+    if (i >= played.size() || bus_returned[i].data !== played[i]) begin
+      tb_error($sformatf("%s: returned word %0d is %h in cycle %0d, the PLAY has %s", step, i,
+                         bus_returned[i].data, bus_returned[i].cycle,
+                         i < played.size() ? $sformatf("%h", played[i]) : "no more words"));
+      return -1;
+    end
+  end
+  return bus_returned.size();
+endfunction
+
+task automatic auth_expect_running(input string step);
+  logic [31:0] status;
+  reg_read("IST_STATUS", status);
+  if (reg_get(status, "IST_STATUS.busy") != 1) begin
+    tb_error($sformatf("%s: IST_STATUS %h, the sequence is no longer running", step, status));
+  end
+endtask

@@ -712,6 +712,153 @@ task automatic test_auth_gate();
   auth_expect_bypass(IR_SETUP, "relocked");
 endtask
 
+// OPEN TAP WITH THE PIN-BUS ENABLE 0
+// The pins are driven while nothing plays and during a whole PLAY, and only
+// the sequencer's words may come back.
+task automatic auth_pins_quiet(input string step);
+  auth_pins_start(60);
+  auth_pins_check(-1, bus_start, step);
+endtask
+
+task automatic auth_open_play(input int words, input logic [31:0] prog_addr, input string step);
+  logic [BUS_WIDTH-1:0] played[$];
+  int end_command;
+  bit done;
+  ist_prepare(16, 80);
+  auth_sequencer_words(words, played);
+  void'(ist_put_play(played));
+  end_command = ist_put_end();
+  ist_load(prog_addr, prog_addr + 32'h1000);
+  auth_pins_ignored_start(words * 8 + 2000);
+  bus_returned.delete();
+  ist_start();
+  ist_wait(20000, done);
+  wait_cycles(spec_latency(0) + 8);
+  bus_playing = 1'b0;
+  wait_cycles(spec_latency(0) + 4);
+  if (done) ist_check_end(0, end_command, 0);
+  else tb_error($sformatf("%s: the sequence did not end", step));
+  if (auth_played_prefix(played, step) != played.size()) begin
+    tb_error($sformatf("%s: %0d words returned, %0d played", step, bus_returned.size(),
+                       played.size()));
+  end
+  ist_finish_checks();
+endtask
+
+task automatic test_auth_open_pins();
+  logic [BUS_WIDTH-1:0] played[$];
+  int play_command;
+  int returned;
+  bit done;
+  auth_power_up(1'b1, AUTH_ID_A);
+  auth_unlock("open pins");
+
+  // AUTH current, the enable never written
+  auth_pins_quiet("open, AUTH current");
+  auth_open_play(200, 32'h0005_0000, "open, AUTH current");
+  auth_check(AUTH_OPEN, 0, 0, "after the first sequence");
+
+  // the enable written 1, then back to 0
+  pinbus_set(1'b1);
+  pinbus_set(1'b0);
+  auth_pins_quiet("open, PINBUS current, enable written back to 0");
+  tap_ir(IR_IDCODE);
+  auth_pins_quiet("open, IDCODE current");
+  auth_open_play(200, 32'h0005_2000, "open, IDCODE current");
+
+  // PINBUS during a PLAY: the instruction alone takes the network, and the
+  // pins are ignored until the enable is written 1
+  ist_prepare(16, 80);
+  auth_sequencer_words(3000, played);
+  play_command = ist_put_play(played);
+  void'(ist_put_end());
+  ist_load(32'h0005_4000, 32'h0005_8000);
+  auth_pins_ignored_start(20000);
+  bus_returned.delete();
+  ist_start();
+  wait (bus_returned.size() >= 100);
+  tap_ir(IR_PINBUS);
+  wait_cycles(spec_latency(0) + 8);
+  bus_playing = 1'b0;
+  wait_cycles(spec_latency(0) + 4);
+  returned = auth_played_prefix(played, "PINBUS during a PLAY");
+  if (returned >= played.size()) tb_error("the whole PLAY came out after PINBUS took the network");
+  pinbus_set(1'b1);
+  ist_wait(20000, done);
+  if (done) ist_check_end(5, play_command, 0);
+  if (bus_returned.size() != returned) begin
+    tb_error($sformatf("%0d sequencer words returned after PINBUS took the network",
+                       bus_returned.size() - returned));
+  end
+  auth_pins_start(40);
+  auth_pins_check(bus_start + 39, bus_start + 40, "open, enable 1 after the preempted PLAY");
+  pinbus_set(1'b0);
+  tap_ir(IR_IDCODE);
+  auth_pins_quiet("open, enable written back to 0 after the preempted PLAY");
+  auth_check(AUTH_OPEN, 0, 0, "open at the end");
+  ist_finish_checks();
+endtask
+
+// RELOCK WHILE A SEQUENCE OWNS THE NETWORK
+// A scan-heavy program keeps node and controller configuration segments open
+// for its whole run. The TAP is relocked over APB, unlocked again and
+// relocked by the AUTH command in mid-run, and every later scan must find the
+// SIBs open and the configuration as the program wrote it.
+task automatic test_auth_relock_sequence();
+  seg_array_t values;
+  seg_array_t rvalues;
+  int scans[$];
+  int none[$];
+  int end_command;
+  bit done;
+  auth_power_up(1'b1, AUTH_ID_B);
+  auth_unlock("relock sequence");
+
+  ist_prepare(16, 80);
+  scans.push_back(ist_put_open('{1, 3, 5, 7, 17}, 1'b1));
+  repeat (24) begin
+    values = net_shift_back_values();
+    for (int slot = 1; slot <= 7; slot += 2) values[slot] = setup_random_value(slot) & ~1024'(1);
+    scans.push_back(ist_put_access(values, 1'b1));
+    void'(ist_put_wait($urandom_range(60)));
+  end
+  scans.push_back(ist_put_open(none, 1'b1));
+  end_command = ist_put_end();
+  ist_load(32'h0007_0000, 32'h0007_8000);
+  ist_start();
+
+  // over APB
+  wait_cycles($urandom_range(300, 1500));
+  auth_expect_running("before the APB relock");
+  auth_apb_relock();
+  auth_model_locked();
+  $display("APB relock in cycle %0d, %0d cycles into the run", apb_done_cycle,
+           apb_done_cycle - ist_start_cycle);
+  auth_status_expect(AUTH_LOCKED, 0, 0, "APB relock during the sequence");
+  auth_expect_bypass(IR_SETUP, "APB relock during the sequence");
+  auth_expect_running("after the APB relock");
+
+  // by the AUTH command
+  auth_unlock("unlock during the sequence");
+  wait_cycles($urandom_range(200));
+  auth_scan(AUTH_CMD_RELOCK, 64'($urandom()), auth_last);
+  auth_model_locked();
+  $display("AUTH relock near cycle %0d, %0d cycles into the run", bus_cycle,
+           bus_cycle - ist_start_cycle);
+  auth_check(AUTH_LOCKED, 0, 0, "AUTH relock during the sequence");
+  auth_expect_running("after the AUTH relock");
+
+  ist_wait(60000, done);
+  $display("the run ended %0d cycles after its start", ist_done_cycle - ist_start_cycle);
+  if (done) begin
+    ist_check_end(0, end_command, ist_recorded_words);
+    foreach (scans[i]) ist_scan_values(scans[i], rvalues);
+  end
+  auth_expect_bypass(IR_SETUP, "after the sequence");
+  auth_status_expect(AUTH_LOCKED, 0, 0, "after the sequence");
+  ist_finish_checks();
+endtask
+
 // DISPATCH
 task automatic run_auth_test(input string name, output bit found);
   found = 1'b1;
@@ -730,6 +877,8 @@ task automatic run_auth_test(input string name, output bit found);
     "auth_secrecy": test_auth_secrecy();
     "auth_build_off": test_auth_build_off();
     "auth_gate": test_auth_gate();
+    "auth_open_pins": test_auth_open_pins();
+    "auth_relock_sequence": test_auth_relock_sequence();
     default: found = 1'b0;
   endcase
 endtask
