@@ -266,3 +266,105 @@ changed plan.
        it would move every shadow value under the engine.
      - Program is refused with error 5 while any ``analysis_busy`` is 1.
      - ``fuse_analysis_busy``
+
+Logic BIST and test-access lock
+-------------------------------
+
+The plan for the logic BIST and the lock on the TAP was reviewed before any of
+their design, one reader per unit, each with the requirements, the whole plan
+and the released specification. The fixes below are in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 32 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+   * - L1
+     - high
+     - With L = 1 and N = 2, a clock controller that lowers its acknowledge
+       two cycles after the request falls still holds it high at the next
+       capture. The unit then counts a stale overrun, skips the capture, or
+       waits for a fall that never comes and keeps the core until reset.
+     - Each capture waits until every selected acknowledge has been seen
+       low before the requests rise. The window counts from the end of the
+       load and bounds both the fall and the rise, and its expiry sets
+       overrun and ends the run. The run-time formula includes the wait.
+     - ``lbist_timing`` (L = 1, slow falls, run time equal to the formula),
+       ``lbist_overrun`` (slow fall, stuck high, never rising, then a
+       passing run), the logic BIST proof with a free acknowledge
+   * - L2
+     - medium
+     - The first estimate left out the status shift bits, the ownership and
+       acknowledge flags, the registered core outputs and stored expected
+       signatures with compare, about 3,500 cells against 2,500.
+     - The MISRs are the signature segment, shifted in place behind a SIB
+       that is locked during a run. No expected signature is stored, and
+       software or the tester compares.
+     - ``make synth`` reports the unit and its port multiplexers beside
+       their estimates
+   * - L3
+     - medium
+     - Two new slots among the old ones, left out of the leave-out build,
+       moved released positions and gave the builds different path lengths,
+       so one program wrote microcode into the wrong segment.
+     - Three slots are appended after the repair chain (80 to 82) in every
+       build. With ``LBIST_EN`` = 0 they read closed and never open.
+     - ``lbist_path`` in the default and every leave-out build
+   * - L4
+     - low
+     - A node cut off mid-handshake keeps its capture request high while it
+       reads idle and disabled. A start on its core was accepted, and at the
+       end the port went back to a node driving a request.
+     - A start is also refused while a selected core's node drives scan
+       enable, shift enable or capture request high.
+     - ``lbist_refuse_open``, and the port multiplexer's assertions that no
+       core control is high at a change of owner
+   * - K1
+     - high
+     - At TCK = clk/4 the tester's next Capture-DR comes 8 to 13 cycles after
+       the verify's Update-DR, inside the 31 rounds of the cipher. It reloads
+       the field, so the right answer failed, and three such unlocks locked
+       the device out.
+     - The nonce is encrypted when it arrives, and ready rises only once the
+       result is stored. A verify compares in its Update-DR cycle, and a
+       relock in the same cycle wins.
+     - ``auth_unlock`` (clk/4, status read at once after the verify),
+       ``auth_relock_verify``
+   * - K2
+     - high
+     - A PINBUS session left the pin-bus enable at 1 after the instruction
+       changed. A relock then left the pins feeding the nodes of a locked
+       device, or aborted the key-on sequence with error 5.
+     - Every entry into the locked state clears the pin-bus enable, and the
+       TAP's ownership and the pin select are gated by the open state.
+     - ``auth_relock`` (relock by AUTH, APB and lock-out with the pins
+       streaming and another instruction current, then a sequence)
+   * - K3
+     - high
+     - With the chain SIB open and a chain read part-way, an APB relock
+       closed every SIB mid-scan and released all 24 memories with their
+       shadow registers shifted by the bits read so far. TRST did the same.
+     - Whenever the chain SIB closes other than at Update-DR, the fuse load
+       runs again and every memory is held until it ends.
+     - ``auth_chain_reload`` (relock and TRST part-way through a chain
+       scan), ``setup_trst``
+   * - K4
+     - medium
+     - With a key per device, a field station could not tell which key a
+       locked part needs, because every part has the same IDCODE, and each
+       wrong guess cost an attempt.
+     - A static 64-bit identity is readable through AUTH while locked.
+     - ``auth_unlock`` (identity read, key derived in the model, unlocked at
+       the first attempt)
+
+Two rules came out of the design and its tests rather than the review. An
+overrun whose cores had all been seen low but whose requests were still to
+rise had no core to blame, so every selected core is marked in that case and
+a run that ends early always shows an overrun. The node's own assertions
+failed on a request held without an acknowledge while its configuration was
+shifted, which the specification allows, so they are off while its
+configuration SIB is open.

@@ -6,8 +6,10 @@ cores with scan chains and clock controllers, memories with spares and faults,
 the OTP, an AXI4 memory, a TAP driver and an APB driver. Expected values come
 from the C reference model over DPI-C, written from the specification alone:
 the stream predictor, the March simulator, the analysis engine model, the
-exhaustive spare allocator and the fuse record encoder and decoder. The
-analysis engine also has a testbench of its own.
+exhaustive spare allocator, the fuse record encoder and decoder, the logic
+BIST's PRPG, phase shifter and MISRs over a copy of the cores with the same
+capture function, and PRESENT-128. The analysis engine also has a testbench
+of its own.
 
 Tests run on fixed seeds with ``make test``. The lists under ``dv/tests`` name
 every test, its seeds and its build options. Entries marked ``table=default``
@@ -69,6 +71,29 @@ Tests
        ``ist_pinbus_preempt``, ``ist_errors``, ``ist_resets``,
        ``ist_irq_contention``, ``ist_faillog_pop``, ``ist_unit_status``,
        ``ist_build_ist0``
+   * - Logic BIST
+     - ``lbist_signatures`` (all cores, L equal to, shorter and longer than
+       the chains), ``lbist_inject``, ``lbist_timing`` (L = 1, N = 1, every
+       core alone and all eight, acknowledges at the window, slow falls, run
+       time against the formula), ``lbist_overrun`` (slow fall, stuck high,
+       never rising, all seen low with the requests still to rise, window 0),
+       ``lbist_refuse``, ``lbist_refuse_open`` (a pattern set ending with an
+       unacknowledged capture), ``lbist_node_on``, ``lbist_concurrent``
+       (cores 0 to 3 under test while a stream tests cores 4 to 7 and a March
+       runs), ``lbist_resets``, ``lbist_keyon`` (a sequencer program with
+       WAIT_DONE bit 27 and the signatures in the result block), ``lbist_apb``,
+       ``lbist_path`` (the 83-bit closed path and every slot in each build),
+       ``lbist_gate``
+   * - Test-access lock
+     - ``auth_present_vectors`` (the model against the published vectors),
+       ``auth_locked``, ``auth_unlock`` (identity, derived key and unlock at
+       clk/4 with the status read at once), ``auth_failures``,
+       ``auth_nonce_slow``, ``auth_nonce_none``, ``auth_relock`` (AUTH, APB
+       and lock-out with the pins streaming and other instructions current),
+       ``auth_relock_verify``, ``auth_relock_sequence``, ``auth_open_pins``,
+       ``auth_chain_reload`` (relock and TRST part-way through a chain scan),
+       ``auth_resets``, ``auth_secrecy`` (one session under two keys),
+       ``auth_build_off``, ``auth_gate``
    * - Reset from unknown state
      - ``gate_reset_x`` (every control output known after reset, also run
        on the netlist by ``make gate``)
@@ -98,14 +123,35 @@ states its depth.
   right. That every load ends is shown by the fuse tests, not proved.
 - The hold loses and duplicates no record, at read latency 1 and 2
   (unbounded).
+- The logic BIST gives every selected core exactly ``L`` shifts per load and
+  ``N + 1`` loads, with one acknowledged capture between loads and none after
+  the last. Its requests rise together once every acknowledge has been seen
+  low since the end of the load, and each falls in the cycle after its
+  acknowledge. It never shifts under a request, holds its controls low in the
+  cycle a core changes hands, and compacts into MISRs equal to reference ones
+  in loads 2 to ``N + 1`` only. After each load the next starts or the run
+  ends within ``window + 1`` cycles, with the overrun bits the specification
+  gives (unbounded, ``L`` up to 3, ``N`` up to 2, two cores, any window, every
+  configuration loaded through its segment). Its cover run reaches a full run
+  on both cores and both kinds of overrun (depth 70).
+- The lock opens only on a verify whose field equals the harness's own
+  PRESENT encryption of a challenge taken from the nonce handshake, ready and
+  not used before. Three failures in a row lock it out until ``i_rst_n``.
+  While it is not open, the TAP owns nothing, sends no strobe to the setup
+  network and shows a pin-bus enable of 0 (unbounded, the cipher cut to 3
+  rounds, the TAP's pins free). The harness's cipher is checked at 31 rounds
+  against the published vectors at elaboration.
 
 Each of these properties also runs in the simulator in ``make test``, as
 concurrent assertions in the RTL or in checker modules under ``dv/checkers``
 that are bound into the top testbench: the node's stimulus order
 (``node_order_check``), the parser against a decoder of its own
 (``rep_parse_check``), the shadow registers after each load against a decode
-of the fuse words read (``rep_chain_check``), and every failing read reaching
-the fault FIFO once and in order through the hold (``hold_check``). The gate
+of the fuse words read (``rep_chain_check``), every failing read reaching
+the fault FIFO once and in order through the hold (``hold_check``), the
+logic BIST's loads, captures, window, overrun bits, scan-in and MISRs against
+each accepted start (``lbist_check``), and the lock against a model of its
+states with its own PRESENT-128, with the TAP's gating (``auth_check``). The gate
 netlist runs leave the checkers out.
 
 Coverage
@@ -134,8 +180,9 @@ Cover points
 
 The points below must each be hit at least once in a coverage run, or the
 target fails. They are ``cover property`` statements in
-``dv/coverage/shk_cover.sv``, bound into the block's units, and most of them
-watch the block's pins. The sequencer's error codes count when the testbench
+``dv/coverage/shk_cover.sv``, bound into the block's units. Most of them watch
+the block's pins, and those of the logic BIST and the lock watch the units'
+own control signals. The sequencer's error codes count when the testbench
 reads them from ``IST_STATUS``.
 
 .. list-table::
@@ -215,6 +262,8 @@ reads them from ``IST_STATUS``.
      - a Program ends with error code 4 (``program_enable`` is 0)
    * - ``cover_program_busy``
      - a Program ends with error code 5 (another operation in progress)
+   * - ``cover_chain_reload``
+     - the chain SIB closes on a change of master, so the fuse load restarts
    * - ``cover_ist_end``
      - a run ends at END with error 0
    * - ``cover_ist_read_error``
@@ -245,3 +294,80 @@ reads them from ``IST_STATUS``.
    * - ``cover_irq_clear_and_set``
      - a W1C write of ``ist_done`` completes in the cycle in which a write
        response arrives
+   * - ``cover_lbist_all_cores``
+     - a logic BIST run of all eight cores ends after its last load
+   * - ``cover_lbist_shortest``
+     - a run with L = 1 and N = 1 ends after its last load
+   * - ``cover_lbist_wait_low``
+     - the requests rise after a wait for an acknowledge that was still high
+       at the end of the load
+   * - ``cover_lbist_at_window``
+     - the slowest acknowledge arrives in cycle ``e_k + window``
+   * - ``cover_lbist_overrun_unacked``
+     - a run overruns with the requests up and not acknowledged
+   * - ``cover_lbist_overrun_high``
+     - a run overruns with an acknowledge never seen low
+   * - ``cover_lbist_overrun_unraised``
+     - a run overruns with every acknowledge seen low and the requests still
+       to rise
+   * - ``cover_lbist_refused_cores``
+     - a start is refused with ``cores`` 0
+   * - ``cover_lbist_refused_seed``
+     - a start is refused with ``seed`` 0 and ``cores`` not 0
+   * - ``cover_lbist_refused_node``
+     - a start is refused only because a selected core's node is enabled,
+       busy or driving a control output
+   * - ``cover_lbist_start_busy``
+     - a start command arrives during a run
+   * - ``cover_lbist_sig_idle``
+     - the signature SIB opens with no run in progress
+   * - ``cover_lbist_sig_locked``
+     - an Update-DR would open the signature SIB during a run or a start
+   * - ``cover_lbist_wait_done``
+     - a WAIT_DONE with bit 27 that waited for the logic BIST ends when the
+       run is done
+   * - ``cover_lbist_reset``
+     - ``i_rst_n`` falls during a run
+   * - ``cover_auth_open``
+     - the lock is enabled and open
+   * - ``cover_auth_locked``
+     - the lock is in the locked state
+   * - ``cover_auth_locked_out``
+     - the lock is in the locked-out state
+   * - ``cover_auth_cmd_none``
+     - an Update-DR under AUTH with command 0
+   * - ``cover_auth_cmd_challenge``
+     - an Update-DR under AUTH with the new-challenge command
+   * - ``cover_auth_cmd_identity``
+     - an Update-DR under AUTH with the read-identity command
+   * - ``cover_auth_cmd_verify``
+     - an Update-DR under AUTH with the verify command
+   * - ``cover_auth_cmd_relock``
+     - an Update-DR under AUTH with the relock command
+   * - ``cover_auth_cmd_unlisted``
+     - an Update-DR under AUTH with a command of 5 to 7
+   * - ``cover_auth_verify_match``
+     - a verify matches and opens the TAP
+   * - ``cover_auth_verify_not_ready``
+     - a verify finds no ready challenge
+   * - ``cover_auth_verify_open``
+     - a verify in the open state
+   * - ``cover_auth_lockout``
+     - a third failure in a row locks the TAP out
+   * - ``cover_auth_relock_apb``
+     - a write of ``AUTH_CTRL`` relocks the open TAP
+   * - ``cover_auth_relock_command``
+     - the AUTH relock command relocks the open TAP
+   * - ``cover_auth_relock_verify``
+     - a relock in the Update-DR cycle of a verify
+   * - ``cover_auth_challenge_pending``
+     - a new challenge while a nonce is pending
+   * - ``cover_auth_challenge_encrypting``
+     - a new challenge while the cipher runs
+   * - ``cover_auth_challenge_ready``
+     - a new challenge while a challenge is ready
+   * - ``cover_auth_nonce_held``
+     - a nonce is taken in the first cycle of its request, with
+       ``i_auth_nonce_valid`` already high
+   * - ``cover_chain_reload_relock``
+     - a relock closes the open chain SIB, so the fuse load restarts

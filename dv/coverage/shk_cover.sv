@@ -34,7 +34,9 @@ module shk_top_cover
     input logic [APB_DATA_W-1:0] i_apb_pwdata,
     input logic [APB_DATA_W-1:0] o_apb_prdata,
     input logic o_apb_pready,
-    input logic o_apb_pslverr
+    input logic o_apb_pslverr,
+    input logic auth_open,
+    input logic chain_dropped
 );
 
   localparam logic [APB_ADDR_W-1:0] IST_STATUS = 12'h008;
@@ -170,6 +172,10 @@ module shk_top_cover
                   apb_done && i_apb_pwrite && i_apb_paddr == IRQ_STATUS && i_apb_pwdata[0] &&
                   i_axi_bvalid && o_axi_bready);
 
+  // CHANGE OF MASTER BY A RELOCK
+  cover_chain_reload_relock :
+  cover property (@(posedge clk) disable iff (!i_rst_n) chain_dropped && $fell(auth_open));
+
   // SEQUENCER RESULTS
   cover_ist_end :
   cover property (@(posedge clk) status_read && o_apb_prdata[15:8] == 8'd0);
@@ -291,6 +297,7 @@ module shk_fuse_cover
 (
     input logic clk,
     input logic i_rst_n,
+    input logic i_reload,
     input fuse_status_t o_fuse_status
 );
 
@@ -321,6 +328,196 @@ module shk_fuse_cover
   cover_program_busy :
   cover property (@(posedge clk) disable iff (!i_rst_n)
                   program_ended && o_fuse_status.program_error == PROG_BUSY);
+  cover_chain_reload :
+  cover property (@(posedge clk) disable iff (!i_rst_n) i_reload);
+
+endmodule
+
+// SETUP NETWORK
+module shk_cfg_cover
+  import shk_pkg::*;
+(
+    input logic clk,
+    input logic i_rst_n,
+    input scan_ctl_t o_scan_ctl,
+    input logic [NUM_SEGS-1:0] sib_so,
+    input logic [NUM_SEGS-1:0] i_seg_lock
+);
+
+  // A build without the logic BIST locks all three of its slots, and a run locks only the
+  // signature slot, so the configuration slot tells the two apart.
+  cover_lbist_sig_locked :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  o_scan_ctl.update && sib_so[SEG_LBIST_SIG] && i_seg_lock[SEG_LBIST_SIG] &&
+                  !i_seg_lock[SEG_LBIST_CFG]);
+
+endmodule
+
+// SEQUENCER
+module shk_ist_cover (
+    input logic clk,
+    input logic i_rst_n,
+    input logic wait_done,  // in WAIT_DONE
+    input logic lbist_r,
+    input logic lbist_ready,
+    input logic wait_ready
+);
+
+  cover_lbist_wait_done :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  wait_done && lbist_r && wait_ready && $past(wait_done && !lbist_ready));
+
+endmodule
+
+// LOGIC BIST
+module shk_lbist_cover
+  import shk_pkg::*;
+(
+    input logic clk,
+    input logic i_rst_n,
+    input lbist_cfg_t cfg,
+    input logic [NUM_NODES-1:0] own_r,
+    input logic [NUM_NODES-1:0] i_node_blocked,
+    input logic i_sig_sel,
+    input logic start,
+    input logic start_refuse,
+    input logic run_complete,
+    input logic phase_request,
+    input logic phase_wait,
+    input logic all_low,
+    input logic timeout,
+    input logic load_next,
+    input logic request_raise,
+    input logic overrun_end
+);
+
+  logic busy;
+
+  assign busy = |own_r;
+
+  // RUNS
+  cover_lbist_all_cores :
+  cover property (@(posedge clk) disable iff (!i_rst_n) run_complete && own_r == '1);
+  cover_lbist_shortest :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  run_complete && cfg.length == '0 && cfg.patterns == '0);
+  cover_lbist_wait_low :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  request_raise && $past(phase_wait && !all_low));
+  cover_lbist_at_window :
+  cover property (@(posedge clk) disable iff (!i_rst_n) load_next && timeout);
+  cover_lbist_reset :
+  cover property (@(posedge clk) $past(i_rst_n) && !i_rst_n && busy);
+
+  // OVERRUNS
+  cover_lbist_overrun_unacked :
+  cover property (@(posedge clk) disable iff (!i_rst_n) overrun_end && phase_request);
+  cover_lbist_overrun_high :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  overrun_end && !phase_request && !all_low);
+  cover_lbist_overrun_unraised :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  overrun_end && !phase_request && all_low);
+
+  // STARTS
+  // Each refusal is counted under its own cause, with the causes before it absent.
+  cover_lbist_refused_cores :
+  cover property (@(posedge clk) disable iff (!i_rst_n) start_refuse && cfg.cores == '0);
+  cover_lbist_refused_seed :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  start_refuse && cfg.cores != '0 && cfg.seed == '0);
+  cover_lbist_refused_node :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  start_refuse && cfg.cores != '0 && cfg.seed != '0 &&
+                  (cfg.cores & i_node_blocked) != '0);
+  cover_lbist_start_busy :
+  cover property (@(posedge clk) disable iff (!i_rst_n) start && busy);
+  cover_lbist_sig_idle :
+  cover property (@(posedge clk) disable iff (!i_rst_n) $rose(i_sig_sel) && !busy);
+
+endmodule
+
+// TEST-ACCESS LOCK
+module shk_auth_cover
+  import shk_pkg::*;
+(
+    input logic clk,
+    input logic i_rst_n,
+    input logic i_auth_enable,
+    input scan_strobe_t i_scan,
+    input logic i_apb_relock,
+    input logic i_nonce_valid,
+    input logic o_nonce_req,
+    input auth_cmd_e command,
+    input lock_state_e state_r,
+    input logic [1:0] failures_r,
+    input logic ready_r,
+    input logic encrypting,
+    input logic take,
+    input logic verify,
+    input logic relock,
+    input logic success
+);
+
+  logic update;
+
+  assign update = i_scan.update;
+
+  // LOCK STATES
+  cover_auth_open :
+  cover property (@(posedge clk) disable iff (!i_rst_n) i_auth_enable && state_r == LOCK_OPEN);
+  cover_auth_locked :
+  cover property (@(posedge clk) disable iff (!i_rst_n) state_r == LOCK_LOCKED);
+  cover_auth_locked_out :
+  cover property (@(posedge clk) disable iff (!i_rst_n) state_r == LOCK_OUT);
+
+  // COMMANDS AT UPDATE-DR
+  cover_auth_cmd_none :
+  cover property (@(posedge clk) disable iff (!i_rst_n) update && command == AUTH_NONE);
+  cover_auth_cmd_challenge :
+  cover property (@(posedge clk) disable iff (!i_rst_n) update && command == AUTH_CHALLENGE);
+  cover_auth_cmd_identity :
+  cover property (@(posedge clk) disable iff (!i_rst_n) update && command == AUTH_IDENTITY);
+  cover_auth_cmd_verify :
+  cover property (@(posedge clk) disable iff (!i_rst_n) update && command == AUTH_VERIFY);
+  cover_auth_cmd_relock :
+  cover property (@(posedge clk) disable iff (!i_rst_n) update && command == AUTH_RELOCK);
+  cover_auth_cmd_unlisted :
+  cover property (@(posedge clk) disable iff (!i_rst_n) update && command > AUTH_RELOCK);
+
+  // VERIFY AND RELOCK
+  cover_auth_verify_match :
+  cover property (@(posedge clk) disable iff (!i_rst_n) success);
+  cover_auth_verify_not_ready :
+  cover property (@(posedge clk) disable iff (!i_rst_n) verify && !ready_r);
+  cover_auth_verify_open :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  i_auth_enable && update && command == AUTH_VERIFY && state_r == LOCK_OPEN);
+  cover_auth_lockout :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  verify && !success && !relock && failures_r == 2'd2);
+  cover_auth_relock_apb :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  i_auth_enable && i_apb_relock && state_r == LOCK_OPEN);
+  cover_auth_relock_command :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  i_auth_enable && update && command == AUTH_RELOCK && state_r == LOCK_OPEN);
+  cover_auth_relock_verify :
+  cover property (@(posedge clk) disable iff (!i_rst_n) relock && verify);
+
+  // CHALLENGES
+  cover_auth_challenge_pending :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  update && command == AUTH_CHALLENGE && o_nonce_req);
+  cover_auth_challenge_encrypting :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  update && command == AUTH_CHALLENGE && encrypting);
+  cover_auth_challenge_ready :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  update && command == AUTH_CHALLENGE && ready_r);
+  cover_auth_nonce_held :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  take && !$past(o_nonce_req) && $past(i_nonce_valid));
 
 endmodule
 
@@ -330,6 +527,51 @@ bind shk_node shk_node_cover u_node_cover (.*);
 bind shk_mbc shk_mbc_cover u_mbc_cover (.*);
 bind shk_bira_fifo shk_fifo_cover u_fifo_cover (.*);
 bind shk_rep shk_fuse_cover u_fuse_cover (.*);
+bind shk_cfg shk_cfg_cover u_cfg_cover (.*);
+bind shk_ist shk_ist_cover u_ist_cover (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .wait_done(cmd_r == CMD_WAIT_DONE),
+    .lbist_r(lbist_r),
+    .lbist_ready(lbist_ready),
+    .wait_ready(wait_ready)
+);
+bind shk_lbist shk_lbist_cover u_lbist_cover (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .cfg(cfg),
+    .own_r(own_r),
+    .i_node_blocked(i_node_blocked),
+    .i_sig_sel(i_sig_sel),
+    .start(start),
+    .start_refuse(start_refuse),
+    .run_complete(run_complete),
+    .phase_request(phase_request),
+    .phase_wait(phase_wait),
+    .all_low(all_low),
+    .timeout(timeout),
+    .load_next(load_next),
+    .request_raise(request_raise),
+    .overrun_end(overrun_end)
+);
+bind shk_auth shk_auth_cover u_auth_cover (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .i_auth_enable(i_auth_enable),
+    .i_scan(i_scan),
+    .i_apb_relock(i_apb_relock),
+    .i_nonce_valid(i_nonce_valid),
+    .o_nonce_req(o_nonce_req),
+    .command(command),
+    .state_r(state_r),
+    .failures_r(failures_r),
+    .ready_r(ready_r),
+    .encrypting(u_present.active),
+    .take(take),
+    .verify(verify),
+    .relock(relock),
+    .success(success)
+);
 // The winner is taken from the engine's choice of solution, which no port shows.
 bind shk_bira_engine shk_engine_cover u_engine_cover (
     .clk(clk),
