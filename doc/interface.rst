@@ -2171,7 +2171,9 @@ is low from cycle ``t + 1``. ``i_auth_nonce_valid`` is ignored while the
 request is low. The nonce becomes the challenge, and the unit encrypts it
 under ``i_auth_key`` with PRESENT-128, one round per cycle. ``ready`` is 1
 from cycle ``t + 33``. Until the nonce arrives, ``ready`` stays 0 and the TAP,
-the sequencer and APB carry on as usual.
+the sequencer and APB carry on as usual. A discarded challenge stays in the
+challenge register, and so in ``field``, with ``ready`` 0, until the next
+nonce is taken.
 
 The cipher is PRESENT with a 128-bit key, 31 rounds and the final key
 addition, as published. The challenge is the 64-bit plaintext, with bit 0 of
