@@ -3,15 +3,18 @@
 Shikoku-PSN is a packetized scan and memory-repair block on a 16-bit test
 bus. It serves eight logic cores of up to 16 scan channels each, and 24
 repairable SRAMs with two spare rows and two spare I/Os each, on one 64 MHz
-clock. It targets IHP SG13G2.
+clock. A logic BIST retests the cores without stored patterns, and a lock
+keeps the TAP shut on a field device until the tester proves that it holds the
+device's key. It targets IHP SG13G2.
 
-This is release 1.0. Every feature below is built and runs at the top level,
-the whole block is laid out at full size and proved equal to its RTL, and the
+This is release 1.1. It adds the logic BIST and the test-access lock to
+release 1.0. Every feature below is built and runs at the top level, the
+whole block is laid out at full size and proved equal to its RTL, and the
 known issues at the end list what is still open.
 
 ```
-  TCK/TMS/TDI/TRST --> shk_tap --+--> shk_cfg setup network --> node, controller, collar, FIFO, loader segments
-                                 |         ^
+  TCK/TMS/TDI/TRST --> shk_tap --+--> shk_cfg setup network --> node, controller, collar, FIFO, loader, LBIST segments
+         shk_auth --lock-->      |         ^
   APB4 --> shk_regs              |         | (sequencer scans)
   AXI4 <-- shk_ist --------------+---------+
                     \ bus words
@@ -22,6 +25,8 @@ known issues at the end list what is still open.
         ^ hold             | fault records
         +-- shk_bira[0..2] <+  (fault FIFO, analysis engine, fail log)
   shk_rep: repair chain through all 24 shadow registers, fuse manager --> OTP
+  shk_lbist: PRPG --> scan-in of the selected cores (muxed with the nodes), MISR per core
+  shk_auth: nonce --> PRESENT-128 challenge --> verify over AUTH --> TAP open or locked
 ```
 
 The specification is `doc/interface.rst`, and the register map for software
@@ -37,14 +42,17 @@ on fixed seeds, some tests from a random initial state of the design, and one
 test per group also under Verilator.
 
 - **TAP.** IEEE 1149.1 controller oversampled in `clk`, TCK up to `clk`/4,
-  with IDCODE, BYPASS, SETUP and PINBUS. TDO and its enable pass through
+  with IDCODE, BYPASS, SETUP, PINBUS and AUTH. TDO and its enable pass through
   latches that open only while TCK is low. TRST and Test-Logic-Reset clear the
   pin-bus enable.
-- **Setup network.** 80 slots with separate configuration and status SIBs for
-  every node, controller, fault FIFO, collar and the loader, the global
-  segment and the repair-chain slot. SIBs close on a change of master, and the
-  chain SIB is locked while a March or an analysis runs or the loader owns
-  the chain.
+- **Setup network.** 83 slots with separate configuration and status SIBs for
+  every node, controller, fault FIFO, collar, the loader and the logic BIST,
+  the global segment, the repair-chain slot and the signature slot. SIBs close
+  on a change of master, and the chain SIB is locked while a March or an
+  analysis runs or the loader owns the chain. A chain SIB closed by a change
+  of master, part-way through a scan or not, runs the fuse load again. The
+  closed path grew from 80 to 83 bits in every build, an interface change
+  from release 1.0.
 - **Packet network.** Eight 16-channel nodes with field extraction at any bit
   offset, mask slices, shift range, compare on (sticky fail, saturating fail
   count) and compare off (responses written into the returned stream, and a
@@ -73,6 +81,24 @@ test per group also under Verilator.
   reads every word back and writes the list end last, and refuses what the
   specification's contention table refuses, a Program while an analysis
   runs included.
+- **Logic BIST.** One 32-bit PRPG with a phase shifter feeds the 16 channels
+  of every selected core. A run is `N + 1` loads of `L` shifts with a
+  four-phase capture on all selected cores at once between loads, bounded by a
+  window from the end of the load, with a per-core overrun that ends the run.
+  One 32-bit MISR per core compacts loads 2 to `N + 1` and is read in place
+  as the signature segment, locked during a run. Starts on a core whose node
+  is enabled, busy or still driving a control are refused. The core ports
+  switch between node and logic BIST with no pulse, and scan tests of the
+  other cores and March runs go on at the same time. WAIT_DONE bit 27 waits
+  for it, and APB shows its status and interrupt.
+- **Test-access lock.** With `i_auth_enable` set, the TAP is locked after
+  reset. SETUP and PINBUS then act as BYPASS and the pins are ignored, while
+  the sequencer and APB work. The AUTH register reads the device identity,
+  takes a nonce as challenge, encrypts it with PRESENT-128 under the device
+  key as soon as it arrives, and opens the TAP on a verify that matches, in
+  the verify's Update-DR cycle. One attempt per challenge, lock-out after
+  three failures until reset, and relock by AUTH or APB, which clears the
+  pin-bus enable. Neither the key nor the cipher state reaches TDO or APB.
 - **In-system sequencer.** SCAN, PLAY, WAIT, WAIT_DONE and END fetched over
   AXI4 in bursts of up to 16 beats with two outstanding, PLAY at one bus word
   per cycle, the result block with every write response checked, lock, TAP
@@ -81,39 +107,42 @@ test per group also under Verilator.
   fuse commands behind a key, fail-log head and pop, and the status of every
   unit. The C header is hand-written and a test compiles it into the
   testbench's C side and uses its offsets.
-- **Build options.** `IST_EN`, `BIRA_EN` and `COMPARE_EN` builds pass lint,
-  elaboration and a smoke test.
+- **Build options.** `IST_EN`, `BIRA_EN`, `COMPARE_EN`, `LBIST_EN` and
+  `AUTH_EN` builds pass lint, elaboration and a smoke test.
 
 ## Measured results
 
 | Figure | Result | Target | Make target |
 | --- | --- | --- | --- |
-| Node, 16 channels | 2,159 cells | at most 2,500 | `make synth` |
-| Collar, 16K x 64 | 455 cells | at most 600 | `make synth` |
-| Collar, 4K x 64 | 443 cells | at most 600 | `make synth` |
-| Collar, 1K x 32 | 329 cells | at most 600 | `make synth` |
-| Whole block, synthesis | 81,316 cells, clock met by 0.22 ns (synthesis estimate, slow corner) | 64 MHz | `make synth` |
-| Timing margin | the same design still meets a 14.06 ns clock (90 % of the period), by 0.02 ns | 10 % of the period on every path | `make synth` |
-| Whole block, layout | every net routed (119,009), no router DRC violation, worst setup slack 1.840 ns (slow corner) and 2.369 ns (fast), worst hold slack 0.564 ns (slow) and 0.134 ns (fast) | no negative slack at 64 MHz, slow and fast corners | `make pnr` |
-| Hold loop, layout | setup 2.005 ns and hold 5.482 ns (slow corner), setup 5.566 ns and hold 3.299 ns (fast) | no negative slack | `make pnr` |
+| Node, 16 channels | 2,214 cells | at most 2,500 | `make synth` |
+| Collar, 16K x 64 | 479 cells | at most 600 | `make synth` |
+| Collar, 4K x 64 | 455 cells | at most 600 | `make synth` |
+| Collar, 1K x 32 | 326 cells | at most 600 | `make synth` |
+| Whole block, synthesis | 86,633 cells, clock met by 0.83 ns (synthesis estimate, slow corner) | 64 MHz | `make synth` |
+| Timing margin | the same design still meets a 14.06 ns clock (90 % of the period), by 0.06 ns | 10 % of the period on every path | `make synth` |
+| Whole block, layout | every net routed (126,350), no router DRC violation, worst setup slack 1.666 ns (slow corner) and 2.283 ns (fast), worst hold slack 0.565 ns (slow) and 0.031 ns (fast) | no negative slack at 64 MHz, slow and fast corners | `make pnr` |
+| Hold loop, layout | setup 1.666 ns and hold 4.748 ns (slow corner), setup 5.410 ns and hold 2.997 ns (fast) | no negative slack | `make pnr` |
 | Routed netlist equal to the RTL | equivalent, in two proofs (synthesized netlist to RTL, routed to synthesized netlist) | equivalent, no undecided result | `make equiv` |
-| Netlist in the simulator | `fuse_repair_flow` (seed 13, default table) and `gate_reset_x` pass on the synthesized netlist | one top-level test through every unit, every control output known after reset from x | `make gate` |
+| Netlist in the simulator | `fuse_repair_flow` (seed 13), `lbist_gate`, `auth_gate` and `gate_reset_x` pass on the synthesized netlist, default table | one top-level test through every unit, an unlock and a logic BIST run, every control output known after reset from x | `make gate` |
+| Logic BIST run time | equal to the specification's formula `2 + (N + 1) L + sum(2 + w_k + d_k)` in every run, 7 cycles for L = 1, N = 1 and an acknowledge after one cycle, up to 48 in the longer runs | the formula | `make test` (`lbist_timing`) |
+| Logic BIST signatures | equal to the C model's on every core, over four seeds and L equal to, shorter and longer than the chains | the C model | `make test` (`lbist_signatures`, `lbist_inject`) |
+| Lock response after a verify | the status scanned right after the verify at TCK = clk/4 shows the TAP open. Ready reads 0 over APB 31 cycles after the nonce is taken and 1 at 34 | the final status at the next Capture-DR, ready from 33 cycles | `make test` (`auth_unlock`) |
 | Bus efficiency, six-core test | 95.36 %, 7 words of overhead per pattern | at least 95 %, at most 8 words | `make test` (`net_efficiency`) |
 | March C- per group, no fails | 10N cycles | at most 10N + 64 | `make test` (`mem_marchc_*`) |
 | March C- on 16K x 64 | 163,840 cycles for N = 16,384 | at most 10N + 64 | `make test-default-table` |
 | Capture response limit, six-core stream | no overrun at 7 cycles, overrun at 8 | 7 cycles | `make test` (`net_capture_limit`, `net_capture_late`) |
 | Repair rate | 8,933 of 8,933 repairable maps (100.00 %) over 10,000 seeded maps, no false repair | at least 98 % | `make repair-rate` (400 maps in `make test`) |
-| Fuse load, full fuse, OTP latency 8 | 1,583 cycles (default table), 1,213 (small table) | at most 2,000 | `make test-default-table`, `make test` (`fuse_load_timing`) |
+| Fuse load, full fuse, OTP latency 8 | 1,594 cycles (default table), 1,222 (small table) | at most 2,000 | `make test-default-table`, `make test` (`fuse_load_timing`) |
 | PLAY rate at AXI read latency 16 | 1.00 bus word per cycle | one word per cycle | `make test` (`ist_play_rate`) |
 | Line and branch coverage of the RTL | 99.5 % of lines, 99.8 % of branches, every cover point hit, with the exclusions of `dv/coverage/exclusions.txt` | at least 90 % | `make coverage` |
-| Planted bugs | 27 of 30 killed, 3 proved equivalent, none waived | every row killed or proved, at most two waived | `make mutants` |
+| Planted bugs | 33 of 38 killed, 5 proved equivalent, none waived | every row killed or proved, at most two waived | `make mutants` |
 
-The layout of `make pnr` holds 115,833 cells (1.70 mm² of cells, 65.5 % of a
-1,655 um square die) after the clock tree, port buffers and hold repair. Its
-report also gives the reset at 2.693 ns of setup and 0.399 ns of hold slack at
+The layout of `make pnr` holds 122,916 cells (1.81 mm² of cells, 65.4 % of a
+1,705 um square die) after the clock tree, port buffers and hold repair. Its
+report also gives the reset at 3.911 ns of setup and 0.287 ns of hold slack at
 the worst corners, and the two paths that synthesis flags as the tightest:
-memory read data into a controller's address index (3.810 ns at the slow
-corner) and the fuse manager's walk field into the OTP address (4.273 ns).
+memory read data into a controller's address index (3.631 ns at the slow
+corner) and the fuse manager's walk field into the OTP address (4.248 ns).
 
 `make formal` proves, at small sizes, that the analysis candidate update
 covers every record and never assigns a spare twice, that the engine feeds
@@ -123,12 +152,22 @@ right (depth 24, three whole patterns), that the fuse record parser agrees
 with a decoder written from the specification, that a power-on load leaves
 exactly the decoded fuse content in the shadow registers with resets at any
 cycle, and that the hold loses and duplicates no record at read latency 1 and
-2. All but the node proof are unbounded. The same properties run in every
-`make test` as concurrent assertions, in the RTL or in the checkers of
-`dv/checkers`.
+2. It also proves that the logic BIST gives each selected core exactly `L`
+shifts per load and one acknowledged capture between loads, never shifts
+under a request, switches a core only with its controls low, compacts only in
+loads 2 to `N + 1` and ends each capture within the window or with overrun
+(`L` up to 3, `N` up to 2, two cores), and that the lock opens only on the
+encryption of a fresh challenge from the nonce source, locks out after three
+failures for good, and leaves the TAP owning nothing and the pin bus disabled
+while not open (a three-round cipher behind the TAP's pins). All but the node
+proof are unbounded. The same properties run in every `make test` as
+concurrent assertions, in the RTL or in the checkers of `dv/checkers`.
 
 `make synth` reports the hold loop (from `i_mem_rdata` through compare, grant
-and hold to `o_mem_ce`) at 1.20 ns of slack by its estimate. Synthesis spends
+and hold to `o_mem_ce`) at 1.42 ns of slack by its estimate, and the worst
+path through the TAP, from the lock state through the TAP's ownership, the
+setup network's change of master and the restarted fuse load to the OTP
+address, at 1.20 ns with an ideal clock before repair. Synthesis spends
 spare slack on area, which is why the margin is checked by the build at 90 %
 of the period.
 
@@ -136,24 +175,28 @@ Against the architecture's estimates (not targets), `make synth` reports:
 
 | Unit | Cells | Estimate |
 | --- | --- | --- |
-| Analysis engine, each | 10,244 (12,244 before the store was read in the update stage) | 6,000 |
-| Fuse manager | 4,236 | 2,000 |
-| March controller, each | 3,131 | 1,500 |
-| Setup-network top | 938 | 600 |
-| Sequencer | 3,494 | 4,000 |
-| Registers | 786 | 1,200 |
-| TAP | 237 | 400 |
+| Analysis engine, each | 10,224 | 6,000 |
+| Fuse manager | 4,274 | 2,000 |
+| March controller, each | 3,243 | 1,500 |
+| Setup-network top | 1,103 | 600 |
+| Sequencer | 3,468 | 4,000 |
+| Registers | 776 | 1,200 |
+| TAP | 251 | 400 |
+| Logic BIST | 2,236 | 2,500 |
+| Logic BIST port multiplexers | 348 | 150 |
+| Test-access lock | 1,759 | 1,600 |
 
 ## Known issues
 
 - **Synthesis margin.** The build at 90 % of the period meets its clock by
-  0.02 ns on memory read data into a collar's compare register. Synthesis
-  trades that slack against area differently from run to run (0.06 ns to
-  0.18 ns in earlier builds), and the layout meets every path at the slow
-  corner with at least 1.84 ns to spare.
-- **Area over estimates.** The engine, the fuse manager, the controller and
-  the setup-network top are over the architecture's estimates, as listed
-  above. About 1,870 of the engine's 1,960 flip-flops are its 8 x 234-bit
+  0.06 ns. Synthesis trades that slack against area differently from run to
+  run (0.02 ns to 0.18 ns in earlier builds), and the layout meets every path
+  at the slow corner with at least 1.66 ns to spare.
+- **Area over estimates.** The engine, the fuse manager, the controller, the
+  setup-network top, the lock and the logic BIST's port multiplexers are over
+  the architecture's estimates, as listed above. The 152 multiplexers of the
+  core ports take two cells each in this library, and the lock's flops need a
+  multiplexer each to hold, which the estimates left out. About 1,870 of the engine's 1,960 flip-flops are its 8 x 234-bit
   candidate store. The library has no enable flip-flop, so every stored bit
   costs a flip-flop and a multiplexer. Gating the store's write clock would
   save most of the multiplexers, but the library's clock-gate cell is marked
@@ -162,8 +205,8 @@ Against the architecture's estimates (not targets), `make synth` reports:
   area, mostly hold buffers for the 0.2 ns hold margin at the fast corner,
   because nearly every register's feedback path is short. Hold repair stops
   at its buffer limit and the rest is repaired after global routing, so the
-  fast-corner hold slack of 0.134 ns is below the margin the repair aims for,
-  though not negative. At 60 % core utilization hold failed by 0.039 ns, so
+  fast-corner hold slack of 0.031 ns (from a system request pin to a macro
+  enable) is below the margin the repair aims for, though not negative. At 60 % core utilization hold failed by 0.039 ns, so
   the layout keeps 50 %.
 - **No sign-off beyond the router.** No KLayout DRC or LVS was run on the
   layout and no metal density fill was added.
@@ -192,6 +235,28 @@ Against the architecture's estimates (not targets), `make synth` reports:
   default memory table has no latency-2 collar, so latency 2 is tested on the
   small table only, and with analysis on the fault FIFO never fills, so no
   test pauses an analysis run at latency 2.
+- **Logic BIST and lock proofs.** The lock proof takes the command and field
+  from the lock's data register inside the unit, so the register's layout
+  and that it never captures the encrypted challenge are shown by the tests
+  only (`auth_secrecy`, `auth_unlock`). Its induction names registers of the
+  cipher. The logic BIST proof compares the MISRs during a run, not the order
+  in which the signature segment shifts them out, and does not assert the
+  refusal status.
+- **Node checks during a configuration scan.** The specification lets a
+  node's capture request stay high without an acknowledge until its
+  configuration is written, and that configuration shifts in place. The
+  node's handshake assertions are therefore off whenever its configuration
+  SIB is open, also while a pattern set runs with that SIB left open.
+- **Cipher lines in coverage.** Verilator 5.052 counts no case arm that
+  leaves a function by `return`, so the 16 S-box arms of the cipher read as
+  uncovered although every test with a challenge runs them. The same holds
+  for four lines of the collar's background function. They are counted as
+  missed, not excluded.
+- **Planted-bug draw.** The draw on the logic BIST took its files when the
+  port multiplexers still sat in `shk_top`. One of its four rows fell on a
+  line of the top that is not logic BIST logic (the controllers' start
+  block), and no row lies on the multiplexers, which take none of the draw's
+  operators.
 - **Verilator build.** The testbench's C++ is compiled without optimization
   to keep the build short. Its test tasks end up in one function whose
   compiler takes about 3.7 GiB, so the test runner bounds the compile jobs of
