@@ -51,6 +51,20 @@ module auth_check
     return state;
   endfunction
 
+  // STATIC PINS
+  // A change of i_auth_enable out of reset is a testbench fault, so it is named here. The
+  // check samples i_rst_n instead of using disable iff, because a reset that is asserted in
+  // the same step as the edge would otherwise hide a change made one cycle earlier.
+  logic enable_at_reset_r;
+
+  always_ff @(posedge clk) begin
+    if (!i_rst_n) enable_at_reset_r <= i_auth_enable;
+  end
+
+  a_enable_static : assert property (@(posedge clk)
+    i_rst_n |-> i_auth_enable == enable_at_reset_r)
+  else $error("lock: i_auth_enable changed while i_rst_n was high");
+
   // TAP GATING
   logic closed_prev_r;  // out of reset and not open in the last cycle
 

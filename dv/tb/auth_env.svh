@@ -364,11 +364,19 @@ task automatic auth_power_up(input bit enable, input logic [63:0] identity,
                              input logic [127:0] key = '0, input bit own_key = 1'b0);
   auth_identity = identity;
   auth_key = own_key ? key : auth_device_key(identity);
-  i_auth_enable = enable;
-  i_auth_id = identity;
-  i_auth_key = auth_key;
   tap_settle_cycles = 4;
-  sys_reset(6);
+
+  // The lock pins are static, so they change only while i_rst_n is low.
+  fork
+    sys_reset(6);
+    begin
+      @(posedge clk);
+      @(negedge clk);
+      i_auth_enable = enable;
+      i_auth_id = identity;
+      i_auth_key = auth_key;
+    end
+  join
   wait_cycles(2);
   setup_wait_load_done();
 endtask

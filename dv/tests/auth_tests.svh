@@ -121,6 +121,97 @@ task automatic test_auth_unlock();
   auth_check(AUTH_OPEN, 0, 0, "open at the end");
 endtask
 
+// UNLISTED COMMANDS
+// Codes 5 to 7 at Update-DR act as none. Each capture, the one after the last
+// included, must show the lock as it was, and no nonce may be requested.
+task automatic auth_unlisted_commands(input int state, input int failures, input int ready,
+                                      input logic [63:0] field, input string step);
+  auth_dr_t value;
+  longint rise;
+  int takes;
+  rise = auth_request_rise;
+  takes = auth_takes;
+  for (int code = AUTH_CMD_RELOCK + 1; code < 8; code++) begin
+    auth_scan(3'(code), 64'($urandom()), value);
+    auth_expect(value, state, failures, ready, field, 1'b1,
+                $sformatf("%s, before command %0d", step, code));
+  end
+  auth_read(value);
+  auth_expect(value, state, failures, ready, field, 1'b1, $sformatf("%s, after command 7", step));
+  if (o_auth_nonce_req !== 1'b0 || auth_request_rise != rise || auth_takes != takes) begin
+    tb_error($sformatf("%s: commands 5 to 7 requested or took a nonce", step));
+  end
+endtask
+
+// CHALLENGE REPLACED
+// A new-challenge command lands while the previous nonce is being encrypted
+// (valid held back until the command's scan reaches Exit1-DR, then held high)
+// or while its challenge is ready. The old challenge must be dropped and
+// the next nonce become the challenge, which a verify then answers with the
+// response to either the new or the old one.
+task automatic auth_challenge_again(input bit when_ready, input bit answer_new,
+                                    input int failures, input string step);
+  auth_dr_t value;
+  logic [63:0] old_challenge;
+  logic [63:0] new_challenge;
+  longint old_take;
+  longint update_pin;
+  longint issued;
+  int takes;
+  nonce_mode_t mode;
+  mode = auth_nonce_mode;
+  if (when_ready) begin
+    auth_challenge(old_challenge);
+    old_take = auth_take_cycle;
+    takes = auth_takes;
+    auth_scan(AUTH_CMD_CHALLENGE, 64'($urandom()), value);
+    auth_expect(value, AUTH_LOCKED, failures, 1, old_challenge, 1'b1, {step, ", old challenge"});
+  end else begin
+    auth_nonce_mode = NONCE_NEVER;
+    auth_scan(AUTH_CMD_CHALLENGE, 64'($urandom()), value);
+    takes = auth_takes;
+    fork
+      auth_scan(AUTH_CMD_CHALLENGE, 64'($urandom()), value);
+      begin
+        auth_next_update_pin(update_pin);
+        auth_nonce_mode = NONCE_ALWAYS;
+        wait (auth_takes != takes);
+        old_take = auth_take_cycle;
+        old_challenge = auth_taken_nonce;
+        takes = auth_takes;
+      end
+    join
+  end
+
+  // the next nonce
+  issued = bus_cycle;
+  while (auth_takes == takes && bus_cycle < issued + 4000) @(negedge clk);
+  if (auth_takes != takes + 1) begin
+    tb_error($sformatf("%s: %0d nonces taken after the second command, expected 1", step,
+                       auth_takes - takes));
+    auth_nonce_mode = mode;
+    return;
+  end
+  new_challenge = auth_taken_nonce;
+  $display("%s: nonces taken in cycles %0d and %0d", step, old_take, auth_take_cycle);
+  if (auth_request_rise <= old_take) tb_error($sformatf("%s: no new nonce request", step));
+  if (!when_ready && auth_take_cycle - old_take > AUTH_CIPHER_CYCLES) begin
+    tb_error($sformatf("%s: nonces taken in cycles %0d and %0d, the command missed the cipher",
+                       step, old_take, auth_take_cycle));
+  end
+  auth_expect_ready_edge(auth_take_cycle);
+  auth_read(value);
+  auth_expect(value, AUTH_LOCKED, failures, 1, new_challenge, 1'b1, {step, ", new challenge"});
+
+  auth_verify(auth_response(auth_key, answer_new ? new_challenge : old_challenge), value);
+  if (answer_new) begin
+    auth_expect(value, AUTH_OPEN, 0, 0, new_challenge, 1'b1, {step, ", new response"});
+  end else begin
+    auth_expect(value, AUTH_LOCKED, failures + 1, 0, new_challenge, 1'b1, {step, ", old response"});
+  end
+  auth_nonce_mode = mode;
+endtask
+
 // FAILURES AND LOCK-OUT
 task automatic test_auth_failures();
   auth_dr_t value;
@@ -136,6 +227,9 @@ task automatic test_auth_failures();
 
   // a wrong response, then the right one on the same challenge
   auth_challenge(challenge_a);
+  auth_unlisted_commands(AUTH_LOCKED, 1, 1, challenge_a, "challenge selected");
+  auth_scan(AUTH_CMD_IDENTITY, 64'($urandom()), value);
+  auth_unlisted_commands(AUTH_LOCKED, 1, 1, auth_identity, "identity selected");
   auth_verify(auth_response(auth_key, challenge_a) ^ (64'd1 << $urandom_range(63)), value);
   auth_expect(value, AUTH_LOCKED, 2, 0, challenge_a, 1'b1, "wrong response");
   auth_status_expect(AUTH_LOCKED, 2, 0, "wrong response");
@@ -170,6 +264,12 @@ task automatic test_auth_failures();
   // a verify in the open state has no effect
   auth_verify(64'($urandom()), value);
   auth_expect(value, AUTH_OPEN, 0, 0, challenge_e, 1'b1, "verify while open");
+
+  // a new challenge while one is ready
+  auth_scan(AUTH_CMD_RELOCK, 64'($urandom()), value);
+  auth_model_locked();
+  auth_challenge_again(1'b1, 1'b0, 0, "challenge while ready, old response");
+  auth_challenge_again(1'b1, 1'b1, 1, "challenge while ready, new response");
 endtask
 
 // NONCE SOURCE
@@ -222,6 +322,12 @@ task automatic test_auth_nonce_slow();
   auth_verify(auth_response(auth_key, challenge), value);
   auth_expect(value, AUTH_OPEN, 0, 0, challenge, 1'b1, "verify with valid held high");
   auth_nonce_mode = NONCE_DELAY;
+
+  // a new challenge while the nonce is being encrypted
+  auth_scan(AUTH_CMD_RELOCK, 64'($urandom()), value);
+  auth_model_locked();
+  auth_challenge_again(1'b0, 1'b0, 0, "challenge while encrypting, old response");
+  auth_challenge_again(1'b0, 1'b1, 1, "challenge while encrypting, new response");
 endtask
 
 // A source that never answers

@@ -538,6 +538,8 @@ endtask
 // KEY-ON SELF-TEST
 // The sequencer configures, starts and waits for the run, then records the
 // signatures into the result block and raises the interrupt.
+localparam int KEYON_WAIT_DONE_TIMEOUT = 2000;
+
 task automatic test_lbist_keyon();
   seg_array_t wvalues;
   seg_array_t rvalues;
@@ -565,8 +567,12 @@ task automatic test_lbist_keyon();
   wvalues = net_shift_back_values();
   wvalues[LBIST_STATUS_SLOT] = 1024'(1) << LB_START;
   void'(ist_put_scan(wvalues, ist_flags('{LBIST_STATUS_SLOT}), 1'b0));
-  void'(ist_put_wait(int'(run_time)));
-  void'(ist_put_word({CMD_WAIT_DONE, 1'b1, 3'd0, 24'd2000}));
+  // A WAIT of half the run leaves it busy, so the WAIT_DONE ends on the logic BIST.
+  if (run_time - run_time / 2 > KEYON_WAIT_DONE_TIMEOUT / 2) begin
+    tb_error($sformatf("a run of %0d cycles outlasts the WAIT_DONE timeout", run_time));
+  end
+  void'(ist_put_wait(int'(run_time / 2)));
+  void'(ist_put_word({CMD_WAIT_DONE, 1'b1, 3'd0, 24'(KEYON_WAIT_DONE_TIMEOUT)}));
   void'(ist_put_open('{LBIST_STATUS_SLOT, LBIST_SIG_SLOT}, 1'b0));
   scan = ist_put_scan(zero_values(), ist_flags(none), 1'b1);
   end_command = ist_put_end();
