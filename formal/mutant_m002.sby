@@ -15,8 +15,8 @@ abc pdr
 
 # The proof takes no implications, so the concurrent assertions are cut from both copies.
 ! sed '/^  \/\/ ASSERTIONS$/,/^endmodule/{/^endmodule/!d}' shk_tap.sv > golden_tap.sv
-! sed -e '/^  \/\/ ASSERTIONS$/,/^endmodule/{/^endmodule/!d}' -e 's/^module shk_tap$/module shk_tap_m002/' mutant/shk_tap.sv > mutant_tap.sv
-! grep -q '^module shk_tap_m002$' mutant_tap.sv
+! sed -e '/^  \/\/ ASSERTIONS$/,/^endmodule/{/^endmodule/!d}' -e 's/^module shk_tap$/module shk_tap_mutant/' mutant/shk_tap.sv > mutant_tap.sv
+! grep -q '^module shk_tap_mutant$' mutant_tap.sv
 
 # OUTPUT LATCH
 # The latch is the same in both copies, has the same gate, and follows all logic. It is
@@ -31,12 +31,12 @@ module shk_latch (
 endmodule
 EOT
 
-read_slang --top mutant_m002_miter shk_pkg.sv shk_sync2.sv golden_tap.sv mutant_tap.sv mutant_m002_miter.sv
-prep -top mutant_m002_miter
+read_slang --top mutant_tap_miter shk_pkg.sv shk_sync2.sv golden_tap.sv mutant_tap.sv mutant_tap_miter.sv
+prep -top mutant_tap_miter
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr
 
 [files]
 ../rtl/shk_pkg.sv
 ../rtl/shk_sync2.sv
 ../rtl/shk_tap.sv
-mutant_m002_miter.sv
+mutant_tap_miter.sv

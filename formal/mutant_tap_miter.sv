@@ -1,5 +1,5 @@
-// Equivalence miter of the TAP against its copy with mutant M002 applied.
-module mutant_m002_miter
+// Equivalence miter of the TAP against its copy with one planted bug applied.
+module mutant_tap_miter
   import shk_pkg::*;
 (
   input logic clk,
@@ -47,7 +47,7 @@ module mutant_m002_miter
   logic mutant_pinbus_en;
   scan_strobe_t mutant_auth_scan;
 
-  shk_tap_m002 u_mutant (
+  shk_tap_mutant u_mutant (
     .clk(clk),
     .i_rst_n(i_rst_n),
     .i_trst_n(i_trst_n),
