@@ -55,12 +55,12 @@ line is gone.
    "M033", "rep", "rtl/shk_rep_parse.sv:155", "failed = 1'b1;", "failed = 1'b0;", "fuse_load_error", "killed"
    "M034", "bira_engine", "rtl/shk_bira_candidate.sv:80", "assign io_shortage = ((first_open | last_open) & (&i_value.io_en))", "assign io_shortage = ((first_open | last_open) | (&i_value.io_en))", "engine_random", "killed"
    "M035", "lbist", "rtl/shk_top.sv:473", "assign start_block[c] = chain_busy | analysis_busy[c];", "assign start_block[c] = chain_busy & analysis_busy[c];", "mem_chain_lock", "killed"
-   "M036", "lbist", "rtl/shk_lbist.sv:318", "end else if (compact) begin", "end else if (!(compact)) begin", "lbist_signatures", "killed"
-   "M037", "lbist", "rtl/shk_lbist.sv:166", "assign overrun_end = timeout && !load_next;", "assign overrun_end = timeout && load_next;", "lbist_overrun", "killed"
-   "M038", "lbist", "rtl/shk_lbist.sv:237", "last_load_r <= 1'b0;", "last_load_r <= 1'b1;", "proof", "equivalent"
+   "M036", "lbist", "rtl/shk_lbist.sv:315", "end else if (compact) begin", "end else if (!(compact)) begin", "lbist_signatures", "killed"
+   "M037", "lbist", "rtl/shk_lbist.sv:165", "assign overrun_end = timeout && !load_next;", "assign overrun_end = timeout && load_next;", "lbist_overrun", "killed"
+   "M038", "lbist", "rtl/shk_lbist.sv:236", "last_load_r <= 1'b0;", "last_load_r <= 1'b1;", "proof", "equivalent"
    "M039", "auth", "rtl/shk_tap.sv:224", "assign o_pinbus_en = tap_open & pinbus_en_r;", "assign o_pinbus_en = tap_open | pinbus_en_r;", "ist_play_stream", "killed"
    "M040", "auth", "rtl/shk_auth_present.sv:59", "assign o_done = (round_r == ROUND_FINAL);", "assign o_done = (round_r != ROUND_FINAL);", "auth_unlock", "killed"
-   "M041", "auth", "rtl/shk_auth_present.sv:126", "| ({AUTH_BLOCK_W{in_round}} & permuted)", "| ({AUTH_BLOCK_W{in_round}} | permuted)", "auth_unlock", "killed"
+   "M041", "auth", "rtl/shk_auth_present.sv:128", "| ({AUTH_BLOCK_W{in_round}} & permuted)", "| ({AUTH_BLOCK_W{in_round}} | permuted)", "auth_unlock", "killed"
    "M042", "auth", "rtl/shk_tap.sv:63", ".RESET(1'b1)", ".RESET(1'b0)", "proof", "equivalent"
 
 Checkers on planted bugs

@@ -125,8 +125,7 @@ module mutant_m038_miter
     if (started_r) begin
       inv_run : assert (`SAME(own_r) && `SAME(shift_en_r) && `SAME(request_r) &&
                         `SAME(low_seen_r) && `SAME(step_r) && `SAME(loads_r));
-      inv_status : assert (`SAME(done_r) && `SAME(refused_r) && `SAME(overrun_r) &&
-                           `SAME(done_set_r));
+      inv_status : assert (`SAME(done_r) && `SAME(refused_r) && `SAME(overrun_r));
       inv_scan : assert (`SAME(scan_in_r) && `SAME(misr_r));
       inv_segments : assert (`SAME(u_cfg_seg.shift_r) && `SAME(u_status_seg.shift_r));
       inv_busy_same : assert (!busy || (`SAME(last_load_r) && `SAME(prpg_r)));
