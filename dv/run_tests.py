@@ -21,7 +21,7 @@ DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 1800
 COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
 COVERAGE_FILE = "coverage.dat"
-COMPILE_BYTES = 7 * 2**29  # memory to allow for one compiler of the Verilator build
+COMPILE_BYTES = 5 * 2**30  # memory to allow for one compiler of the Verilator build
 
 
 class Test:
@@ -429,9 +429,10 @@ def main():
         if model_archive is None:
             print(f"run_tests: {reason}", flush=True)
     # Tests start as soon as their own build is done, so a slow build holds up no other.
-    # The compiler of the largest file of the testbench's C++ (the test tasks, inlined into one
-    # function) takes about 3.7 GiB, so the Verilator builds that run side by side share the
-    # compile jobs that the machine's memory allows.
+    # The compiler of each large file of the testbench's C++ (the test tasks of each group of
+    # tests, inlined into one function per initial block) takes up to about 4.5 GiB, so the
+    # Verilator builds that run side by side share the compile jobs that the machine's memory
+    # allows.
     verilator_builds = sum(build.simulator == "verilator" for build in builds.values())
     side_by_side = min(args.builds or verilator_builds, verilator_builds) or 1
     memory_jobs = max(1, int(os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES")
