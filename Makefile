@@ -55,7 +55,7 @@ COVERAGE_LISTS := $(filter-out %/long.list %/known_failures.list,$(wildcard dv/t
 
 coverage:
 	@mkdir -p $(COVERAGE_OUT) && touch $(COVERAGE_OUT)/run.start
-	@python3 dv/run_tests.py $(COVERAGE_LISTS) --coverage --builds 3 -j $(JOBS) \
+	@python3 dv/run_tests.py $(COVERAGE_LISTS) --coverage --builds 2 -j $(JOBS) \
 	  --out $(COVERAGE_OUT)/run; status=$$?; \
 	  python3 scripts/coverage_report.py --results $(COVERAGE_OUT)/run/results.json \
 	  --since $(COVERAGE_OUT)/run.start --out $(COVERAGE_OUT) || status=1; exit $$status

@@ -21,7 +21,7 @@ DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 1800
 COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
 COVERAGE_FILE = "coverage.dat"
-COMPILE_BYTES = 5 * 2**30  # memory to allow for one compiler of the Verilator build
+COMPILE_BYTES = 7 * 2**30  # memory to allow for one compiler of the Verilator build
 
 
 class Test:
@@ -430,9 +430,10 @@ def main():
             print(f"run_tests: {reason}", flush=True)
     # Tests start as soon as their own build is done, so a slow build holds up no other.
     # The compiler of each large file of the testbench's C++ (the test tasks of each group of
-    # tests, inlined into one function per initial block) takes up to about 4.5 GiB, so the
-    # Verilator builds that run side by side share the compile jobs that the machine's memory
-    # allows.
+    # tests, inlined into one function per initial block) takes up to about 4.5 GiB, and up to
+    # 6.3 GiB with coverage, while Verilator itself holds 1.6 GiB for the whole build. The
+    # Verilator builds that run side by side therefore share the compile jobs that the
+    # machine's memory allows.
     verilator_builds = sum(build.simulator == "verilator" for build in builds.values())
     side_by_side = min(args.builds or verilator_builds, verilator_builds) or 1
     memory_jobs = max(1, int(os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES")
