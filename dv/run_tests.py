@@ -21,7 +21,7 @@ DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 1800
 COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
 COVERAGE_FILE = "coverage.dat"
-COMPILE_BYTES = 7 * 2**30  # memory to allow for one compiler of the Verilator build
+COMPILE_BYTES = 5 * 2**30  # memory to allow for one compiler of the Verilator build
 
 
 class Test:
@@ -274,7 +274,8 @@ def build_one(build, args, check_command, model_archive):
             return build
         command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
                    "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
-                   "--timescale", "1ns/1ps", "-j", str(args.compile_jobs), "--top-module", build.top,
+                   "--timescale", "1ns/1ps", "-j", str(args.compile_jobs), "--output-groups", "0",
+                   "--top-module", build.top,
                    "-Mdir", build.folder, "-o", "V" + build.top,
                    # The testbench's C++ is large, and optimizing it costs more build time
                    # than the short tests win back.
@@ -429,11 +430,12 @@ def main():
         if model_archive is None:
             print(f"run_tests: {reason}", flush=True)
     # Tests start as soon as their own build is done, so a slow build holds up no other.
-    # The compiler of each large file of the testbench's C++ (the test tasks of each group of
-    # tests, inlined into one function per initial block) takes up to about 4.5 GiB, and up to
-    # 6.3 GiB with coverage, while Verilator itself holds 1.6 GiB for the whole build. The
-    # Verilator builds that run side by side therefore share the compile jobs that the
-    # machine's memory allows.
+    # The compiler of the largest file of the testbench's C++ (the test tasks, inlined into
+    # one function per initial block) takes about 4.3 GiB, while Verilator itself holds 1.6 GiB
+    # for the whole build. Verilator would concatenate the files into one unit per compile
+    # job, which takes far more, so every file is compiled on its own (--output-groups 0),
+    # and the Verilator builds that run side by side share the compile jobs that the machine's
+    # memory allows.
     verilator_builds = sum(build.simulator == "verilator" for build in builds.values())
     side_by_side = min(args.builds or verilator_builds, verilator_builds) or 1
     memory_jobs = max(1, int(os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES")
