@@ -134,7 +134,7 @@ test per group also under Verilator.
 | Repair rate | 8,933 of 8,933 repairable maps (100.00 %) over 10,000 seeded maps, no false repair | at least 98 % | `make repair-rate` (400 maps in `make test`) |
 | Fuse load, full fuse, OTP latency 8 | 1,594 cycles (default table), 1,222 (small table) | at most 2,000 | `make test-default-table`, `make test` (`fuse_load_timing`) |
 | PLAY rate at AXI read latency 16 | 1.00 bus word per cycle | one word per cycle | `make test` (`ist_play_rate`) |
-| Line and branch coverage of the RTL | 99.5 % of lines, 99.8 % of branches, every cover point hit, with the exclusions of `dv/coverage/exclusions.txt` | at least 90 % | `make coverage` |
+| Line and branch coverage of the RTL | 97.8 % of lines (899 of 919), 99.8 % of branches (635 of 636), all 87 cover points hit, with the exclusions of `dv/coverage/exclusions.txt` | at least 90 % | `make coverage` |
 | Planted bugs | 33 of 38 killed, 5 proved equivalent, none waived | every row killed or proved, at most two waived | `make mutants` |
 
 The layout of `make pnr` holds 122,916 cells (1.81 mm² of cells, 65.4 % of a
@@ -258,10 +258,14 @@ Against the architecture's estimates (not targets), `make synth` reports:
   block), and no row lies on the multiplexers, which take none of the draw's
   operators.
 - **Verilator build.** The testbench's C++ is compiled without optimization
-  to keep the build short. Its test tasks end up in one function whose
-  compiler takes about 3.7 GiB, so the test runner bounds the compile jobs of
-  builds that run side by side by the machine's memory, and `make coverage`
-  takes about 17 minutes on eight cores.
+  to keep the build short. The test tasks of the main tests, of the logic
+  BIST tests and of the lock tests end up in one function per initial block,
+  and the largest file takes about 4.3 GiB to compile. Verilator would
+  concatenate the files into one unit per compile job, which took up to
+  9 GiB a job, so the test runner compiles every file on its own and bounds
+  the compile jobs of builds that run side by side by the machine's memory.
+  `make coverage` takes about 27 minutes on eight cores, and the whole
+  CI run about 47 minutes, above the half hour it aims at.
 
 ## Building and testing
 
