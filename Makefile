@@ -4,13 +4,15 @@ RTL_LIST := rtl/shk.f
 JOBS ?= $(shell nproc)
 
 # SHIPPED BUILDS
-BUILDS := default ist_off bira_off compare_off lbist_off auth_off
+BUILDS := default ist_off bira_off compare_off lbist_off auth_off fbm_off sched_off
 PARAMS_default :=
 PARAMS_ist_off := IST_EN=0
 PARAMS_bira_off := BIRA_EN=0
 PARAMS_compare_off := COMPARE_EN=0
 PARAMS_lbist_off := LBIST_EN=0
 PARAMS_auth_off := AUTH_EN=0
+PARAMS_fbm_off := FBM_EN=0
+PARAMS_sched_off := SCHED_EN=0
 
 include tools/flow.mk
 include tools/pnr.mk

@@ -56,6 +56,15 @@ Parameters and build options
    * - ``AUTH_EN``
      - 1
      - 0 removes the test-access lock. The TAP is then always open.
+   * - ``FBM_EN``
+     - 1
+     - 0 removes the fail-bitmap upload. Failing reads then give fault
+       records only, and its two slots stay in the setup network and never
+       open.
+   * - ``SCHED_EN``
+     - 1
+     - 0 removes the power-budgeted scheduler. Every start then runs at
+       once, and its two slots stay in the setup network and never open.
    * - ``IDCODE``
      - ``32'h1535_0001``
      - The TAP's IDCODE value. The integrator sets the manufacturer field.
@@ -65,7 +74,7 @@ Parameters and build options
 
 ``IST_EN``, ``BIRA_EN`` and ``COMPARE_EN`` read back in the global segment,
 and every option reads back in the ``BUILD`` register. Each combination of
-the five options is a supported build.
+the seven options is a supported build.
 
 Memory table
 ~~~~~~~~~~~~
@@ -612,10 +621,14 @@ by its segment while the SIB is open. Positions count from TDO. After Capture-DR
 the first bit out of TDO is position 0, and after ``L`` shifts the first bit
 shifted in sits at position 0. A field of a segment has its LSB nearest TDO.
 
-With every SIB closed the path is 83 bits, one per slot, in the order below.
-Release 1.0 had 80 slots. Slots 80 to 82 were appended for the logic BIST, in
-every build, so a program written for release 1.0 must add three bits for
-their SIBs at the TDI end of every scan.
+With every SIB closed the path is 88 bits, one per slot, in the order below.
+Release 1.0 had 80 slots. Slots 80 to 82 were appended for the logic BIST in
+release 1.1, and slots 83 to 87 for the fail-bitmap upload, the scheduler and
+the bus segments in release 1.2, in every build. This is an interface change:
+a program written for release 1.1 must add five bits for the new SIBs at the
+TDI end of every scan, and one written for release 1.0 eight bits. The bus
+segment slot (87) is not built in this release. Its SIB reads 0 and never
+opens.
 
 .. list-table:: Slots, from TDO
    :header-rows: 1
@@ -668,11 +681,26 @@ their SIBs at the TDI end of every scan.
    * - 82
      - logic BIST signatures
      - 256
+   * - 83
+     - fail-bitmap configuration
+     - 20
+   * - 84
+     - fail-bitmap status
+     - 33
+   * - 85
+     - scheduler configuration
+     - 138
+   * - 86
+     - scheduler status
+     - 22
+   * - 87
+     - bus segment configuration
+     - not built
 
 For example, with only slot 1 open the path is 129 bits: position 0 is the
 global SIB, position 1 is slot 1's SIB, positions 2 to 47 are node 0's
-configuration (bit 0 at position 2), and positions 48 to 128 are the SIBs of
-slots 2 to 82.
+configuration (bit 0 at position 2), and positions 48 to 133 are the SIBs of
+slots 2 to 87.
 
 Locks
 ~~~~~
@@ -695,7 +723,9 @@ registers then hold the fuse content.
 
 The logic BIST signature SIB (slot 82) is locked while a logic BIST run is
 busy and in the Update-DR cycle of a logic BIST start command. With
-``LBIST_EN`` = 0 the SIBs of slots 80 to 82 are always locked.
+``LBIST_EN`` = 0 the SIBs of slots 80 to 82 are always locked, with
+``FBM_EN`` = 0 those of slots 83 and 84, and with ``SCHED_EN`` = 0 those of
+slots 85 and 86. The SIB of slot 87 is always locked.
 
 Global segment
 ~~~~~~~~~~~~~~
@@ -2032,7 +2062,7 @@ Build without the logic BIST
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 With ``LBIST_EN`` = 0 slots 80 to 82 remain in the path as SIBs that capture 0
-and never open, so the closed path has 83 bits in every build. Every core
+and never open, so the closed path is the same in every build. Every core
 belongs to its node and ``LBIST_STATUS`` reads 0. A WAIT_DONE that selects
 the logic BIST never finds it done, so it ends with error 4.
 
@@ -2226,7 +2256,7 @@ gives this map to software.
      - ``BUILD``
      - RO
      - 0 ``ist_en``, 1 ``bira_en``, 2 ``compare_en``, 3 ``lbist_en``,
-       4 ``auth_en``, 15:8 ``latency``
+       4 ``auth_en``, 5 ``fbm_en``, 6 ``sched_en``, 15:8 ``latency``
    * - ``0x004``
      - ``IST_CTRL``
      - RW
@@ -2287,6 +2317,38 @@ gives this map to software.
      - ``AUTH_CTRL``
      - WO
      - 0 ``relock`` (write 1)
+   * - ``0x050``
+     - ``FBM_CTRL``
+     - RW
+     - 0 ``enable`` (diagnosis writer)
+   * - ``0x054``
+     - ``FBM_BASE``
+     - RW
+     - 31:4 buffer base, 3:0 read 0
+   * - ``0x058``
+     - ``FBM_SIZE``
+     - RW
+     - 15:0 buffer size in entries
+   * - ``0x05C``
+     - ``FBM_WRITTEN``
+     - RO
+     - 15:0 entries written
+   * - ``0x060``
+     - ``FBM_DROPPED``
+     - RO
+     - 15:0 entries dropped by the writer, saturating
+   * - ``0x064``
+     - ``FBM_STATUS``
+     - RO
+     - 0 ``overflow``, 1 ``error``, 2 ``busy``, 3 ``empty``
+   * - ``0x068``
+     - ``SCHED_STATUS``
+     - RO
+     - 8:0 ``total``, 19:16 ``waiting``, 23:20 ``running``, 27:24 ``refused``
+   * - ``0x06C``
+     - ``SCHED_CTRL``
+     - WO
+     - 0 ``cancel`` (write 1)
    * - ``0x080 + 4m``
      - ``REPAIR_STATUS[m]``
      - RO

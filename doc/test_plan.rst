@@ -82,7 +82,7 @@ Tests
        (cores 0 to 3 under test while a stream tests cores 4 to 7 and a March
        runs), ``lbist_resets``, ``lbist_keyon`` (a sequencer program with
        WAIT_DONE bit 27 and the signatures in the result block), ``lbist_apb``,
-       ``lbist_path`` (the 83-bit closed path and every slot in each build),
+       ``lbist_path`` (the closed path and every slot in each build),
        ``lbist_gate``
    * - Test-access lock
      - ``auth_present_vectors`` (the model against the published vectors),

@@ -44,7 +44,9 @@ module shk_cfg
   // them out saves two gates a slot, because the unit boundary is kept in synthesis.
   localparam logic [NUM_SEGS-1:0] LOCKABLE = (NUM_SEGS'(1) << SEG_CHAIN)
       | (NUM_SEGS'(1) << SEG_LBIST_CFG) | (NUM_SEGS'(1) << SEG_LBIST_STATUS)
-      | (NUM_SEGS'(1) << SEG_LBIST_SIG);
+      | (NUM_SEGS'(1) << SEG_LBIST_SIG) | (NUM_SEGS'(1) << SEG_FBM_CFG)
+      | (NUM_SEGS'(1) << SEG_FBM_STATUS) | (NUM_SEGS'(1) << SEG_SCHED_CFG)
+      | (NUM_SEGS'(1) << SEG_SCHED_STATUS) | (NUM_SEGS'(1) << SEG_BUS_CFG);
 
   typedef enum logic [1:0] {
     OWNER_NONE = 2'd0,

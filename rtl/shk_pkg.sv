@@ -141,6 +141,64 @@ package shk_pkg;
   };
   localparam logic [3:0] MARCH_C_MINUS_LAST = 4'd5;
 
+  // FAIL-BITMAP UPLOAD
+  localparam int unsigned FBM_COUNT_W = 16;
+  localparam int unsigned FBM_ENTRY_W = 128;
+  localparam int unsigned FBM_PIN_WORDS = FBM_ENTRY_W / BUS_WIDTH;
+  localparam int unsigned FBM_SYNC_W = 12;
+  localparam logic [FBM_SYNC_W-1:0] FBM_SYNC = 12'h5A3;
+  localparam int unsigned FBM_CTRL_W = 2;
+  localparam int unsigned FBM_ELEMENT_W = $clog2(NUM_ELEMENTS);
+  localparam int unsigned FBM_OP_W = $clog2(OPS_PER_ELEMENT);
+  localparam int unsigned FBM_ZERO_W = FBM_ENTRY_W - MEM_DATA_W - COL_W - ROW_W - FBM_OP_W
+      - FBM_ELEMENT_W - SLOT_W - FBM_CTRL_W - FBM_SYNC_W;
+
+  // One entry per failing read of a diagnosed controller, the same on the pins and in memory.
+  typedef struct packed {
+    logic [MEM_DATA_W-1:0] bits;  // read data XOR expected data
+    logic [FBM_ZERO_W-1:0] zero;
+    logic [COL_W-1:0] column;
+    logic [ROW_W-1:0] row;
+    logic [FBM_OP_W-1:0] op_index;
+    logic [FBM_ELEMENT_W-1:0] element;
+    logic [SLOT_W-1:0] slot;
+    logic [FBM_CTRL_W-1:0] ctrl;
+    logic [FBM_SYNC_W-1:0] sync;
+  } fbm_entry_t;
+
+  typedef struct packed {
+    logic [FBM_COUNT_W-1:0] limit;  // 0 = no limit
+    logic target;  // 1 = memory
+    logic [NUM_CTRLS-1:0] diagnose;
+  } fbm_cfg_t;
+
+  typedef struct packed {
+    logic [FBM_COUNT_W-1:0] dropped;
+    logic [FBM_COUNT_W-1:0] uploaded;
+    logic empty;
+  } fbm_status_t;
+
+  // POWER-BUDGETED SCHEDULER
+  localparam int unsigned WEIGHT_W = 4;
+  localparam int unsigned BUDGET_W = 9;
+  localparam int unsigned NUM_REQUESTERS = 4;  // controllers 0 to 2, then the logic BIST
+  localparam int unsigned REQ_LBIST = 3;
+
+  typedef struct packed {
+    logic enable;
+    logic [BUDGET_W-1:0] budget;
+    logic [NUM_NODES-1:0][WEIGHT_W-1:0] core_weight;
+    logic [NUM_MEMS-1:0][WEIGHT_W-1:0] collar_weight;
+  } sched_cfg_t;
+
+  typedef struct packed {
+    logic [NUM_REQUESTERS-1:0] refused;
+    logic [NUM_REQUESTERS-1:0] running;
+    logic [NUM_REQUESTERS-1:0] waiting;
+    logic [BUDGET_W-1:0] total;
+    logic cancel;  // command
+  } sched_status_t;
+
   // SETUP NETWORK
   typedef struct packed {
     logic capture;
@@ -165,7 +223,12 @@ package shk_pkg;
   localparam int unsigned SEG_LBIST_CFG = SEG_CHAIN + 1;
   localparam int unsigned SEG_LBIST_STATUS = SEG_CHAIN + 2;
   localparam int unsigned SEG_LBIST_SIG = SEG_CHAIN + 3;
-  localparam int unsigned NUM_SEGS = SEG_LBIST_SIG + 1;
+  localparam int unsigned SEG_FBM_CFG = SEG_LBIST_SIG + 1;
+  localparam int unsigned SEG_FBM_STATUS = SEG_LBIST_SIG + 2;
+  localparam int unsigned SEG_SCHED_CFG = SEG_LBIST_SIG + 3;
+  localparam int unsigned SEG_SCHED_STATUS = SEG_LBIST_SIG + 4;
+  localparam int unsigned SEG_BUS_CFG = SEG_LBIST_SIG + 5;
+  localparam int unsigned NUM_SEGS = SEG_BUS_CFG + 1;
 
   function automatic int unsigned seg_node_cfg(input int unsigned node);
     return SEG_NODE_BASE + 2 * node;
@@ -204,6 +267,10 @@ package shk_pkg;
   localparam int unsigned LBIST_CFG_W = PRPG_W + 16 + 16 + WINDOW_W + NUM_NODES;
   localparam int unsigned LBIST_STATUS_W = 1 + 1 + 1 + 1 + NUM_NODES + LBIST_LOADS_W;
   localparam int unsigned LBIST_SIG_W = NUM_NODES * MISR_W;
+  localparam int unsigned FBM_CFG_W = NUM_CTRLS + 1 + FBM_COUNT_W;
+  localparam int unsigned FBM_STATUS_W = 1 + 2 * FBM_COUNT_W;
+  localparam int unsigned SCHED_CFG_W = (NUM_MEMS + NUM_NODES) * WEIGHT_W + BUDGET_W + 1;
+  localparam int unsigned SCHED_STATUS_W = 1 + BUDGET_W + 3 * NUM_REQUESTERS;
 
   // TEST BUS
   typedef struct packed {

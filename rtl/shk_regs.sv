@@ -6,7 +6,9 @@ module shk_regs
   parameter bit BIRA_EN = 1'b1,
   parameter bit COMPARE_EN = 1'b1,
   parameter bit LBIST_EN = 1'b1,
-  parameter bit AUTH_EN = 1'b1
+  parameter bit AUTH_EN = 1'b1,
+  parameter bit FBM_EN = 1'b1,
+  parameter bit SCHED_EN = 1'b1
 ) (
   input  logic clk,
   input  logic i_rst_n,
@@ -117,7 +119,9 @@ module shk_regs
   typedef struct packed {
     logic [15:0] reserved_16;
     logic [LATENCY_W-1:0] latency;
-    logic [2:0] reserved_5;
+    logic reserved_7;
+    logic sched_en;
+    logic fbm_en;
     logic auth_en;
     logic lbist_en;
     logic compare_en;
@@ -391,6 +395,8 @@ module shk_regs
       compare_en: COMPARE_EN,
       lbist_en: LBIST_EN,
       auth_en: AUTH_EN,
+      fbm_en: FBM_EN,
+      sched_en: SCHED_EN,
       latency: i_latency,
       default: '0
   };

@@ -7,6 +7,8 @@ module shk_top
   parameter bit COMPARE_EN = 1'b1,
   parameter bit LBIST_EN = 1'b1,
   parameter bit AUTH_EN = 1'b1,
+  parameter bit FBM_EN = 1'b1,
+  parameter bit SCHED_EN = 1'b1,
   parameter int unsigned PIPE_STAGES = 0,
   parameter int unsigned FIFO_DEPTH = 8,
   parameter logic [31:0] IDCODE = IDCODE_DEFAULT,
@@ -432,6 +434,15 @@ module shk_top
     assign seg_lock[SEG_LBIST_SIG:SEG_LBIST_CFG] = '1;
   end
 
+  // RELEASE 1.2 SLOTS
+  // The fail-bitmap, scheduler and bus segment slots stay in the path of every build, locked
+  // closed until their units are built.
+  logic unused_release_slots;
+
+  assign unused_release_slots = ^seg_si[SEG_BUS_CFG:SEG_FBM_CFG];
+  assign seg_so[SEG_BUS_CFG:SEG_FBM_CFG] = '0;
+  assign seg_lock[SEG_BUS_CFG:SEG_FBM_CFG] = '1;
+
   // MARCH CONTROLLERS, COLLARS AND FAULT FIFOS
   for (genvar c = 0; c < NUM_CTRLS; c++) begin : g_ctrl
     localparam int unsigned FIRST = c * MEMS_PER_CTRL;
@@ -714,7 +725,9 @@ module shk_top
     .BIRA_EN(BIRA_EN),
     .COMPARE_EN(COMPARE_EN),
     .LBIST_EN(LBIST_EN),
-    .AUTH_EN(AUTH_EN)
+    .AUTH_EN(AUTH_EN),
+    .FBM_EN(FBM_EN),
+    .SCHED_EN(SCHED_EN)
   ) u_regs (
     .clk(clk),
     .i_rst_n(i_rst_n),

@@ -1,7 +1,7 @@
 // Setup-network library with a model of every SIB and configuration segment.
 
 // SLOTS
-localparam int NUM_SLOTS = 83;
+localparam int NUM_SLOTS = 88;
 localparam int GLOBAL_SLOT = 0;
 localparam int LOADER_CONFIG_SLOT = 77;
 localparam int LOADER_STATUS_SLOT = 78;
@@ -9,6 +9,11 @@ localparam int CHAIN_SLOT = 79;
 localparam int LBIST_CONFIG_SLOT = 80;
 localparam int LBIST_STATUS_SLOT = 81;
 localparam int LBIST_SIG_SLOT = 82;
+localparam int FBM_CONFIG_SLOT = 83;
+localparam int FBM_STATUS_SLOT = 84;
+localparam int SCHED_CONFIG_SLOT = 85;
+localparam int SCHED_STATUS_SLOT = 86;
+localparam int BUS_CONFIG_SLOT = 87;
 localparam int SEG_MAX_BITS = 1024;
 localparam int NET_MARKER_BITS = 16;  // bits shifted past the path to check its length
 localparam int NODE_LATENCY = 5;
@@ -32,7 +37,12 @@ typedef enum int {
   SEG_CHAIN,
   SEG_LBIST_CONFIG,
   SEG_LBIST_STATUS,
-  SEG_LBIST_SIG
+  SEG_LBIST_SIG,
+  SEG_FBM_CONFIG,
+  SEG_FBM_STATUS,
+  SEG_SCHED_CONFIG,
+  SEG_SCHED_STATUS,
+  SEG_BUS_CONFIG
 } seg_kind_t;
 
 typedef logic [SEG_MAX_BITS-1:0] seg_value_t;
@@ -98,6 +108,11 @@ function automatic seg_kind_t seg_kind(int slot);
   if (slot == LBIST_CONFIG_SLOT) return SEG_LBIST_CONFIG;
   if (slot == LBIST_STATUS_SLOT) return SEG_LBIST_STATUS;
   if (slot == LBIST_SIG_SLOT) return SEG_LBIST_SIG;
+  if (slot == FBM_CONFIG_SLOT) return SEG_FBM_CONFIG;
+  if (slot == FBM_STATUS_SLOT) return SEG_FBM_STATUS;
+  if (slot == SCHED_CONFIG_SLOT) return SEG_SCHED_CONFIG;
+  if (slot == SCHED_STATUS_SLOT) return SEG_SCHED_STATUS;
+  if (slot == BUS_CONFIG_SLOT) return SEG_BUS_CONFIG;
   index = (slot - 17) % 20;
   case (index)
     0: return SEG_CTRL_CONFIG;
@@ -142,7 +157,21 @@ function automatic int seg_width(input int slot);
     SEG_LBIST_CONFIG: return 80;
     SEG_LBIST_STATUS: return 29;
     SEG_LBIST_SIG: return 256;
+    SEG_FBM_CONFIG: return 20;
+    SEG_FBM_STATUS: return 33;
+    SEG_SCHED_CONFIG: return 138;
+    SEG_SCHED_STATUS: return 22;
+    SEG_BUS_CONFIG: return 0;
     default: return spec_shadow_offset(NUM_MEMS);
+  endcase
+endfunction
+
+// Slots of a unit that is not built stay closed.
+function automatic bit seg_built(int slot);
+  case (seg_kind(slot))
+    SEG_LBIST_CONFIG, SEG_LBIST_STATUS, SEG_LBIST_SIG: return LBIST_EN;
+    SEG_FBM_CONFIG, SEG_FBM_STATUS, SEG_SCHED_CONFIG, SEG_SCHED_STATUS, SEG_BUS_CONFIG: return 1'b0;
+    default: return 1'b1;
   endcase
 endfunction
 
@@ -151,7 +180,8 @@ function automatic bit seg_is_config(int slot);
   kind = seg_kind(slot);
   case (kind)
     SEG_GLOBAL, SEG_NODE_CONFIG, SEG_CTRL_CONFIG, SEG_FIFO_CONFIG, SEG_COLLAR_CONFIG,
-        SEG_LOADER_CONFIG, SEG_CHAIN, SEG_LBIST_CONFIG:
+        SEG_LOADER_CONFIG, SEG_CHAIN, SEG_LBIST_CONFIG, SEG_FBM_CONFIG, SEG_SCHED_CONFIG,
+        SEG_BUS_CONFIG:
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -175,6 +205,11 @@ function automatic string seg_name(int slot);
     SEG_LBIST_CONFIG: return "logic BIST configuration";
     SEG_LBIST_STATUS: return "logic BIST status";
     SEG_LBIST_SIG: return "logic BIST signatures";
+    SEG_FBM_CONFIG: return "fail-bitmap configuration";
+    SEG_FBM_STATUS: return "fail-bitmap status";
+    SEG_SCHED_CONFIG: return "scheduler configuration";
+    SEG_SCHED_STATUS: return "scheduler status";
+    SEG_BUS_CONFIG: return "bus segment configuration";
     default: return "repair chain";
   endcase
 endfunction
@@ -375,8 +410,7 @@ task automatic net_scan_body(input seg_array_t wvalues, input slot_flags_t new_o
       net_sib_open[s] = 1'b0;
       continue;
     end
-    net_sib_open[s] = new_open[s] && !(s == CHAIN_SLOT && net_chain_locked) &&
-        !(s >= LBIST_CONFIG_SLOT && !LBIST_EN);
+    net_sib_open[s] = new_open[s] && !(s == CHAIN_SLOT && net_chain_locked) && seg_built(s);
   end
 endtask
 

@@ -47,6 +47,19 @@ function automatic void setup_fields(input int slot, output setup_field_t fields
       fields.push_back('{"latency2", 4, 1});
     end
     SEG_LOADER_CONFIG: fields.push_back('{"program_enable", 0, 1});
+    SEG_FBM_CONFIG: begin
+      fields.push_back('{"diagnose", 0, 3});
+      fields.push_back('{"target", 3, 1});
+      fields.push_back('{"limit", 4, 16});
+    end
+    SEG_SCHED_CONFIG: begin
+      for (int m = 0; m < NUM_MEMS; m++) fields.push_back('{$sformatf("collar_weight[%0d]", m), 4 * m, 4});
+      for (int n = 0; n < NUM_NODES; n++) begin
+        fields.push_back('{$sformatf("core_weight[%0d]", n), 96 + 4 * n, 4});
+      end
+      fields.push_back('{"budget", 128, 9});
+      fields.push_back('{"enable", 137, 1});
+    end
     SEG_LOADER_STATUS: begin
       fields.push_back('{"apply", 0, 1});
       fields.push_back('{"program", 1, 1});
@@ -244,7 +257,9 @@ task automatic setup_readback_test();
   tap_reset();
 
   for (int s = 0; s < NUM_SLOTS; s++) begin
-    if (seg_is_config(s) && s != LOADER_CONFIG_SLOT && s != CHAIN_SLOT) slots.push_back(s);
+    if (seg_is_config(s) && seg_built(s) && s != LOADER_CONFIG_SLOT && s != CHAIN_SLOT) begin
+      slots.push_back(s);
+    end
   end
   net_open(slots);
   setup_expect_length(NUM_SLOTS + 35 + 8 * 46 + 3 * (277 + 4 + 8 * 5) + (LBIST_EN ? 80 : 0),
