@@ -1171,8 +1171,9 @@ The input register takes the word on the pins at the end of each cycle while
 the pin-bus enable is 1, and the sequencer's word otherwise (a gap when the
 sequencer is not playing). The word then passes node 0 to node 7, with
 ``PIPE_STAGES`` registers between consecutive nodes, and the return register
-drives ``o_tbus_data`` and ``o_tbus_valid``. A selected node delays the bus by
-``NODE_LATENCY`` = 5 cycles, and a deselected node by 1. The pin-to-pin
+drives ``o_tbus_data`` and ``o_tbus_valid``. While fail entries go to the
+pins, the return register carries them instead (see Fail-bitmap upload). A
+selected node delays the bus by ``NODE_LATENCY`` = 5 cycles, and a deselected node by 1. The pin-to-pin
 latency is
 
 ``latency = 2 + 5 * (selected nodes) + (8 - selected nodes) + 7 * PIPE_STAGES``
@@ -1448,9 +1449,10 @@ and it is inverted for ``r1`` and ``w1``. A write writes the expected data.
 A run without failures takes at most ``10 N + 64`` cycles per group for March
 C-, counted from the cycle of the first to the cycle of the last macro access
 of the group, both included. ``busy`` falls only after every record of the
-run is in the FIFO. Each
+run is in the FIFO and, for a diagnosed controller, every entry of the run has
+left (see Fail-bitmap upload). Each
 operation reaches each memory exactly once and in algorithm order, whatever
-pauses the fault FIFO causes.
+pauses the fault FIFO or a diagnosed controller's entry register causes.
 
 Fault records
 ~~~~~~~~~~~~~
@@ -2236,6 +2238,268 @@ With ``AUTH_EN`` = 0 the TAP is always open, AUTH acts as BYPASS,
 ``o_auth_nonce_req`` is 0, ``AUTH_STATUS`` reads 0 and ``AUTH_CTRL`` writes
 are ignored.
 
+Fail-bitmap upload
+------------------
+
+The fault records give the repair view of a failing read, which is not enough
+for failure analysis. In diagnosis mode every failing read of a diagnosed
+controller also becomes a 128-bit fail entry that leaves the block, either on
+the test-bus pins or through the sequencer's write channel into a buffer in
+system memory. The tester or software rebuilds each memory's bitmap from the
+entries. The records still go to the FIFO and the engine, so one run gives
+both the repair and the bitmap. The unit is configured and read through
+slots 83 and 84 of the setup network, and the memory target through APB.
+
+Fail entry
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 11:0
+     - ``sync``
+     - ``12'h5A3``
+   * - 13:12
+     - ``controller``
+     - Controller ``c``
+   * - 16:14
+     - ``slot``
+     - Memory slot ``j``, so the memory is ``8c + j``
+   * - 20:17
+     - ``element``
+     - March element of the failing read (0 to 15)
+   * - 23:21
+     - ``operation``
+     - Index of the failing read within its element (0 to 5)
+   * - 34:24
+     - ``row``
+     - Row of the read's address, also when a spare row serves it
+   * - 37:35
+     - ``column``
+     - Column of the read's address, its low ``log2(column mux)`` bits
+   * - 63:38
+     - 0
+     -
+   * - 127:64
+     - ``bits``
+     - Read data XOR expected data, bit ``b`` for I/O ``b``, 0 above the
+       memory's width
+
+The same packing goes to both targets. On the pins, word ``k`` (k = 0 to 7)
+of an entry is bits ``16k+15:16k``, word 0 first, so word 0 carries the sync
+field, the controller and the low two bits of the slot. In memory, beat ``k``
+(k = 0 to 3) of an entry's burst is bits ``32k+31:32k``.
+
+Entries
+~~~~~~~
+
+A read that yields a fault record (see Fault records) yields exactly one entry
+when its controller's ``diagnose`` bit is set in the cycle in which the
+controller moves the record into its FIFO. The entry has the record's slot and
+row. A read repeated by a hold is one read and gives one entry. The element,
+operation and column are those of the read that failed, at read latency 1 and
+2, whatever operations were issued between that read and the move into the
+FIFO.
+
+The entries of one memory leave in the order of its failing reads. Entries of
+different memories of a controller, and of different controllers, may
+interleave. With no limit reached and no entry dropped by the writer, every
+failing read of a diagnosed controller gives exactly one entry on the target.
+
+Configuration segment
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Description
+   * - 2:0
+     - ``diagnose``
+     - 0
+     - Bit ``c`` set: controller ``c`` is diagnosed.
+   * - 3
+     - ``target``
+     - 0
+     - 0 the pins, 1 the memory buffer
+   * - 19:4
+     - ``limit``
+     - 0
+     - Entries per diagnosis run, 0 for no limit
+
+A write of this segment (Update-DR with it in the path) starts a new diagnosis
+run. It clears ``uploaded``, ``dropped`` and the count of entries against the
+limit. The segment must be written only while every diagnosed controller is
+idle and ``empty`` is 1, before and after the write.
+
+Status segment
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - ``empty``
+     - No entry is in the unit: none is on its way from a controller, waiting
+       in an entry register or being sent.
+   * - 16:1
+     - ``uploaded``
+     - Entries that have left the unit in this diagnosis run, saturating at
+       65,535. An entry counts when its last word is on the pins, or when the
+       writer takes it, whether it writes or drops it.
+   * - 32:17
+     - ``dropped``
+     - Failing reads of diagnosed controllers past the limit in this
+       diagnosis run, saturating at 65,535.
+
+The segment has no command bits. After a run with neither count saturated,
+``uploaded + dropped`` is the number of failing reads of the diagnosed
+controllers.
+
+Limit
+~~~~~
+
+With ``limit`` 0 every failing read of a diagnosed controller gives an entry.
+Otherwise the first ``limit`` failing reads of the diagnosed controllers in the
+diagnosis run give entries, counted over the three controllers together, and
+every later one only increments ``dropped``. A read past the limit never waits
+for an entry register. When several controllers move failing reads into their
+FIFOs in one cycle and fewer entries remain below the limit than there are
+reads, the lower controller numbers get them. The count runs on across Marches
+until the configuration is written, so a tester that wants a limit per March
+writes the configuration before each start.
+
+Upload
+~~~~~~
+
+The unit has one entry register per controller. A diagnosed controller moves a
+failing read into its FIFO only when the FIFO has room and, for a read below
+the limit, its own entry register is free or is emptied in time. The other
+controllers do not affect this. One serializer takes the entries of the three
+registers in round-robin order, one whole entry at a time, to the target that
+``target`` selects, and an entry register is free again once its entry has
+left.
+
+**Pins** (``target`` 0). While ``diagnose`` is not 0, the return register
+carries the entries instead of the returned stream. ``o_tbus_valid`` is 1
+exactly in the eight consecutive cycles of each entry's words and 0 otherwise,
+with ``o_tbus_data`` 0. Entries follow each other with or without gaps
+between them, never inside one. The nodes keep receiving their input, so a
+pattern set may run at the same time, but nothing of the returned stream
+reaches the pins. The pins take no backpressure and nothing is dropped. An
+entry takes eight cycles, so one controller uploads one entry every 8 cycles,
+and with three controllers uploading each gets one out every 24 cycles. The
+tester counts valid words in groups of eight from the first valid word after
+the configuration write and checks each word 0 for the sync field. The
+returned words are unspecified while the configuration segment shifts and in
+the two cycles after its Update-DR.
+
+**Memory** (``target`` 1). The returned stream reaches the pins as usual. The
+diagnosis writer in the sequencer takes each entry and writes it into the
+buffer that APB gives (see Diagnosis writer).
+
+Diagnosis writer
+~~~~~~~~~~~~~~~~
+
+The writer takes an entry from the unit whenever it has no write of its own in
+flight, so at most one entry is in flight. It writes the entry when
+``FBM_CTRL.enable`` is 1, ``IST_CTRL.lock`` is 0 and ``FBM_WRITTEN`` is below
+``FBM_SIZE``. Otherwise it drops it at once. A written entry goes to
+``FBM_BASE + 16 * FBM_WRITTEN`` as one burst of four beats (``len`` 3), with
+all strobes set, ID 0, ``size`` 2, ``burst`` INCR, ``cache`` ``4'b0010`` and
+``prot`` ``3'b000``. The base is 16-byte aligned, so no burst crosses a 4 KB
+boundary, while the buffer itself may. ``FBM_WRITTEN`` counts the entry when
+its OKAY response arrives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Written with an OKAY response
+     - ``FBM_WRITTEN`` increments.
+   * - Taken with ``FBM_WRITTEN`` equal to ``FBM_SIZE`` (buffer full), enable 1
+       and lock 0
+     - Dropped. ``FBM_DROPPED`` increments and ``overflow`` is set.
+   * - Taken with enable 0 or lock 1
+     - Dropped. ``FBM_DROPPED`` increments.
+   * - Written with an error response (SLVERR or DECERR)
+     - Dropped. ``FBM_DROPPED`` increments, ``error`` is set and enable
+       clears, so every later entry is dropped.
+
+A write of ``FBM_CTRL`` with bit 0 set clears ``FBM_WRITTEN``,
+``FBM_DROPPED``, ``overflow`` and ``error``, so the next entry goes to the
+base. ``FBM_DROPPED`` saturates at 65,535. A size of 0 drops every entry with
+``overflow``. ``FBM_STATUS.busy`` is 1 from the cycle after the writer takes an
+entry that it writes until the cycle in which its response arrives.
+``FBM_STATUS.empty`` is the unit's ``empty``. Every entry that the writer takes
+counts once, in ``FBM_WRITTEN`` or ``FBM_DROPPED``. Software writes
+``FBM_BASE`` and ``FBM_SIZE`` only while enable and ``busy`` are 0.
+
+The writer and the result block share the write channels burst by burst. A
+burst's address and its four data beats go out before the other's next burst,
+and when both wait they take turns, so an entry waits for at most one result
+burst. Responses return in order, and each goes to the burst it answers. An
+error response to an entry's burst does not end the sequence, and one to a
+result burst ends the run with error 2 and does not affect the writer.
+
+The writer works whether or not a sequence runs. A start, the end of a run,
+an abort, a TAP preemption and a WAIT_DONE timeout do not affect it. With
+``IST_EN`` = 0 there is no writer. Every memory-target entry is then dropped
+at once and counted in ``FBM_DROPPED``, ``FBM_CTRL.enable`` reads 0,
+``FBM_WRITTEN`` stays 0 and a write of ``FBM_CTRL`` with bit 0 set still
+clears ``FBM_DROPPED``.
+
+End of a diagnosed run
+~~~~~~~~~~~~~~~~~~~~~~
+
+A diagnosed controller's ``busy`` falls only after every entry of its run has
+left the unit on the pins, or has been taken by the writer and, if written,
+has its write response. Reads past the limit do not delay it. ``done``,
+``bist_done`` and WAIT_DONE therefore need no new rule, and a program that
+reads the buffer after WAIT_DONE finds every entry of the run.
+
+Holds and run time
+~~~~~~~~~~~~~~~~~~
+
+A failing read that waits for its entry register pauses the March as a full
+FIFO does, and the pause never changes the sequence of accesses. On the pins a
+failing read that the FIFO could take waits at most 23 cycles for its entry
+register. With the memory target it waits until the writer has taken at most
+three more entries, each after one burst and its response, and at most one
+result burst before each. A diagnosed March therefore never holds without
+bound while the write channel answers.
+
+The ``10 N + 64`` bound applies to a run without failures. A diagnosed run
+with failing reads takes longer, about 8 cycles more per entry on the pins
+with one controller uploading and 24 with three, and a WAIT_DONE timeout
+must allow for the upload.
+
+Resets
+~~~~~~
+
+``i_rst_n`` clears the configuration, the counts, every entry register and the
+serializer, and the writer's registers. An entry that was being sent is cut
+off. ``i_trst_n``, Test-Logic-Reset and a change of master of the setup
+network do not affect the unit or the writer.
+
+Build without the fail-bitmap upload
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``FBM_EN`` = 0 slots 83 and 84 remain in the path as SIBs that capture 0
+and never open. Failing reads give fault records only, the return register
+always carries the returned stream, and ``BUILD.fbm_en`` reads 0. The
+writer's registers remain, no entry reaches them and ``FBM_STATUS.empty``
+reads 1.
+
 APB registers
 -------------
 
@@ -2458,6 +2722,33 @@ Contention
    * - New challenge in the cycle in which a pending nonce is offered
      - That nonce is not taken. The request stays high from the next cycle
        and takes the next nonce offered.
+   * - Failing reads of several diagnosed controllers moved into their FIFOs
+       in the cycle in which the limit is reached
+     - The lower controller numbers get the entries left below the limit.
+       The other reads increment ``dropped`` and give no entry.
+   * - Limit 0
+     - No limit. Every failing read of a diagnosed controller gives an entry.
+   * - Fault FIFO full while a diagnosed controller's entry waits
+     - The failing read waits for both. The March pauses as needed.
+   * - Error response to an entry's burst while result-block bursts share the
+       write channel
+     - ``error`` is set and enable clears. The entry and every later one are
+       dropped. The sequence and its result block go on.
+   * - Error response to a result burst while the writer works
+     - The run ends with error 2. The writer is not affected.
+   * - Fail-bitmap configuration written (target, ``diagnose`` or ``limit``
+       changed) while a diagnosed controller is busy or ``empty`` is 0
+     - Not allowed. The entries and counts of that run are unspecified. Every
+       entry still leaves within its bound, and the March, its records and
+       the engines are not affected.
+   * - ``FBM_CTRL`` written with enable 0 while ``FBM_STATUS.busy`` is 1
+     - The entry in flight completes and counts. Later entries are dropped.
+   * - TAP preemption, end of a sequence or sequencer lock while the writer
+       works
+     - The writer goes on. With the lock set, entries taken from then on are
+       dropped.
+   * - ``i_trst_n`` or Test-Logic-Reset during an upload
+     - No effect. The entry in progress completes.
 
 Analysis engine unit
 --------------------
