@@ -84,6 +84,7 @@ module hold_harness
       .i_hold(hold),
       .o_enable(col_enable[k]),
       .o_group(col_group[k]),
+      .o_latency2(),
       .o_fail(),
       .o_rec_valid(col_rec_valid[k]),
       .o_rec(col_rec[k]),
@@ -135,7 +136,10 @@ module hold_harness
     .o_record(record),
     .o_record_valid(push),
     .o_record_pending(record_pending),
-    .i_record_ready(fifo_ready)
+    .i_record_ready(fifo_ready),
+    .i_room(1'b1),
+    .i_rec_tag('0),
+    .o_entry()
   );
 
   shk_bira_fifo #(

@@ -21,6 +21,7 @@ module shk_col
   input  logic i_hold,
   output logic o_enable,
   output logic [GROUP_W-1:0] o_group,
+  output logic o_latency2,
   output logic o_fail,
   output logic o_rec_valid,
   output fail_read_t o_rec,
@@ -93,9 +94,7 @@ module shk_col
   logic [COL_CFG_W-1:0] cfg_value;
   logic enable;
   logic [GROUP_W-1:0] group;
-  // verilator lint_off UNUSEDSIGNAL
   logic latency2;  // read-only 0 in collars built for latency 1
-  // verilator lint_on UNUSEDSIGNAL
   logic under_test;
   logic participates;
   logic test_ce;
@@ -166,6 +165,7 @@ module shk_col
   assign latency2 = LATENCY2_EN & cfg_value[CFG_LATENCY2];
   assign o_enable = enable;
   assign o_group = group;
+  assign o_latency2 = latency2;
 
   // TEST ACCESS
   assign under_test = i_op.busy & enable;

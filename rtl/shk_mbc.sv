@@ -41,7 +41,14 @@ module shk_mbc
   output logic o_busy,
   output logic o_done,
   output logic [MEMS_PER_CTRL-1:0] o_fail,
-  output logic o_refused
+  output logic o_refused,
+
+  // fail-bitmap upload
+  input  logic [MEMS_PER_CTRL-1:0] i_col_latency2,
+  input  logic i_entry_room,
+  input  logic i_entry_busy,  // an entry of this controller has not left yet
+  output fbm_entry_t o_entry,
+  output logic o_entry_valid
 );
 
   // GEOMETRY
@@ -141,6 +148,7 @@ module shk_mbc
   logic [RB_W-1:0] row_bits_r;
   logic [QUIET_W-1:0] quiet_r;
   logic record_pending;  // taken, not yet written into the FIFO
+  fbm_tag_t [MEMS_PER_CTRL-1:0] rec_tag;
 
   // SEQUENCE STATE
   logic [ELEMENT_INDEX_W-1:0] element_r;
@@ -243,8 +251,13 @@ module shk_mbc
     .o_record(o_record),
     .o_record_valid(o_record_valid),
     .o_record_pending(record_pending),
-    .i_record_ready(i_record_ready)
+    .i_record_ready(i_record_ready),
+    .i_room(i_entry_room),
+    .i_rec_tag(rec_tag),
+    .o_entry(o_entry)
   );
+
+  assign o_entry_valid = record_pending;
 
   // HOLD
   // Everything that moves the operation sequence stalls while hold is high, so
@@ -433,7 +446,7 @@ module shk_mbc
     end
   end
 
-  assign quiet = !op_valid_r && !o_hold && !(|i_rec_valid) && !record_pending;
+  assign quiet = !op_valid_r && !o_hold && !(|i_rec_valid) && !record_pending && !i_entry_busy;
 
   // OPERATION REGISTER
   always_ff @(posedge clk) begin
@@ -459,6 +472,76 @@ module shk_mbc
     background: cfg.background,
     addr: MEM_ADDR_W'(op_addr_r)
   };
+
+  // READ TAGS
+  // Each failing read's element, operation and column follow it to the take. The bus tag belongs
+  // to the operation on the bus, the inside tag to the last read issued, which a latency-1 compare
+  // sees, and the compare tag to the read a latency-2 compare sees. A collar's record register
+  // keeps its own copy until the take.
+  fbm_tag_t bus_tag;
+  fbm_tag_t inside_tag_r;
+  // verilator lint_off UNUSEDSIGNAL
+  fbm_tag_t compare_tag_r;  // read only for collars built for latency 2
+  // verilator lint_on UNUSEDSIGNAL
+  logic [ELEMENT_INDEX_W-1:0] op_element_r;
+  logic [OP_INDEX_W-1:0] op_op_index_r;
+  logic issue_read;
+  logic inside_r;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      op_element_r <= element_r;
+      op_op_index_r <= op_index_r;
+    end
+  end
+
+  assign bus_tag.element = FBM_ELEMENT_W'(op_element_r);
+  assign bus_tag.op_index = FBM_OP_W'(op_op_index_r);
+  if (COL_BITS > 0) begin : g_tag_column
+    assign bus_tag.column = COL_W'(op_addr_r[COL_BITS-1:0]);
+  end else begin : g_tag_no_column
+    assign bus_tag.column = '0;
+  end
+
+  assign issue_read = op_valid_r & ~op_write_r & ~o_hold;
+
+  always_ff @(posedge clk) begin
+    if (!i_rst_n) begin
+      inside_r <= 1'b0;
+    end else begin
+      inside_r <= issue_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_read) begin
+      inside_tag_r <= bus_tag;
+    end
+    if (inside_r) begin
+      compare_tag_r <= inside_tag_r;
+    end
+  end
+
+  for (genvar j = 0; j < MEMS_PER_CTRL; j++) begin : g_tag
+    if (int'(MEM_TABLE[FIRST+j].max_read_latency) >= 2) begin : g_record_tag
+      // Loads in every cycle in which the record register may load, so it holds the tag of the
+      // record register's read.
+      fbm_tag_t record_tag_r;
+
+      always_ff @(posedge clk) begin
+        if (!i_rec_valid[j] || o_rec_take[j]) begin
+          record_tag_r <= i_col_latency2[j] ? compare_tag_r : inside_tag_r;
+        end
+      end
+
+      assign rec_tag[j] = record_tag_r;
+    end else begin : g_compare_tag
+      logic unused_latency2;
+
+      assign unused_latency2 = i_col_latency2[j];
+      assign rec_tag[j] = inside_tag_r;
+    end
+  end
 
   // FAIL STATUS
   // A collar's own fail may still show the previous run for a cycle or two

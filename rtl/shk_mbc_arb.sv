@@ -12,7 +12,10 @@ module shk_mbc_arb
   output record_t o_record,  // record of the last cycle's push
   output logic o_record_valid,  // push, with the record one cycle later
   output logic o_record_pending,  // record in flight to the FIFO
-  input  logic i_record_ready
+  input  logic i_record_ready,
+  input  logic i_room,  // the fail-bitmap entry register can take the read, or needs not
+  input  fbm_tag_t [MEMS_PER_CTRL-1:0] i_rec_tag,
+  output fbm_entry_t o_entry  // read of the last cycle's take, valid with o_record_pending
 );
 
   localparam int unsigned INDEX_W = $clog2(WIDTH);
@@ -27,6 +30,8 @@ module shk_mbc_arb
   logic [SLOT_W-1:0] picked_slot_r;
   logic [ROW_W-1:0] picked_row_r;
   logic [WIDTH-1:0] picked_bits_r;
+  fbm_tag_t taken_tag;
+  fbm_tag_t picked_tag_r;
   logic [INDEX_W-1:0] first_io;
   logic [INDEX_W-1:0] last_io;
   logic more;
@@ -45,7 +50,7 @@ module shk_mbc_arb
   // The take is combinational because it feeds the collars' hold in the same cycle. The order
   // comes from the pointer alone, so a request passes one AND-OR on its way to the take.
   always_comb begin
-    request = i_rec_valid & {MEMS_PER_CTRL{i_record_ready}};
+    request = i_rec_valid & {MEMS_PER_CTRL{i_record_ready & i_room}};
     for (int j = 0; j < MEMS_PER_CTRL; j++) begin
       take[j] = request[j] & ~|(request & ahead[j]);
     end
@@ -55,11 +60,13 @@ module shk_mbc_arb
   always_comb begin
     slot = '0;
     taken = '0;
+    taken_tag = '0;
     for (int j = 0; j < MEMS_PER_CTRL; j++) begin
       if (take[j]) begin
         slot = slot | SLOT_W'(j);
       end
       taken = taken | (i_rec[j] & {$bits(fail_read_t){take[j]}});
+      taken_tag = taken_tag | (i_rec_tag[j] & {$bits(fbm_tag_t){take[j]}});
     end
   end
 
@@ -80,6 +87,7 @@ module shk_mbc_arb
     picked_slot_r <= slot;
     picked_row_r <= taken.row;
     picked_bits_r <= taken.bits[WIDTH-1:0];
+    picked_tag_r <= taken_tag;
   end
 
   // FAIL ENCODER
@@ -110,6 +118,19 @@ module shk_mbc_arb
   assign o_record_valid = |take;
   assign o_record_pending = picked_valid_r;
 
+  // The unit adds the sync field and the controller number.
+  assign o_entry = '{
+    bits: MEM_DATA_W'(picked_bits_r),
+    zero: '0,
+    column: picked_tag_r.column,
+    row: picked_row_r,
+    op_index: picked_tag_r.op_index,
+    element: picked_tag_r.element,
+    slot: picked_slot_r,
+    ctrl: '0,
+    sync: '0
+  };
+
   // ASSERTIONS
   a_one_take : assert property (@(posedge clk) disable iff (!i_rst_n)
     $onehot0(o_rec_take));
@@ -118,17 +139,17 @@ module shk_mbc_arb
     (o_rec_take & ~i_rec_valid) == '0);
 
   a_take_ready : assert property (@(posedge clk) disable iff (!i_rst_n)
-    |o_rec_take |-> i_record_ready);
+    |o_rec_take |-> i_record_ready && i_room);
 
   a_work_conserving : assert property (@(posedge clk) disable iff (!i_rst_n)
-    (i_record_ready && |i_rec_valid) |-> |o_rec_take);
+    (i_record_ready && i_room && |i_rec_valid) |-> |o_rec_take);
 
   a_failing_read : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_record_valid |-> (taken.bits != '0));
 
   a_picked_read : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_record_valid |=> o_record_pending && (o_record.slot == $past(slot)) &&
-        (picked_bits_r == $past(taken.bits[WIDTH-1:0])));
+        (picked_bits_r == $past(taken.bits[WIDTH-1:0])) && (picked_tag_r == $past(taken_tag)));
 
   a_picked_failing : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_record_pending |-> (picked_bits_r != '0));

@@ -13,7 +13,9 @@ module shk_pipe
   input  bus_word_t [NUM_NODES-1:0] i_node_bus,
   input  logic [NUM_NODES-1:0] i_node_enable,
   output bus_word_t o_tbus,
-  output logic [LATENCY_W-1:0] o_latency
+  output logic [LATENCY_W-1:0] o_latency,
+  input  logic i_fbm_select,  // fail entries replace the returned stream
+  input  bus_word_t i_fbm_word
 );
 
   localparam int unsigned MAX_PIPE_STAGES = 2;
@@ -70,17 +72,20 @@ module shk_pipe
 
   // RETURN REGISTER
   bus_word_t out_r;
+  bus_word_t returned;
+
+  assign returned = i_fbm_select ? i_fbm_word : i_node_bus[NUM_NODES-1];
 
   always_ff @(posedge clk) begin
     if (!i_rst_n) begin
       out_r.valid <= 1'b0;
     end else begin
-      out_r.valid <= i_node_bus[NUM_NODES-1].valid;
+      out_r.valid <= returned.valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    out_r.data <= i_node_bus[NUM_NODES-1].data;
+    out_r.data <= returned.data;
   end
 
   assign o_tbus = out_r;

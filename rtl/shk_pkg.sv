@@ -166,6 +166,13 @@ package shk_pkg;
     logic [FBM_SYNC_W-1:0] sync;
   } fbm_entry_t;
 
+  // Where a read sits in the algorithm, kept by the controller while the read is in flight
+  typedef struct packed {
+    logic [COL_W-1:0] column;
+    logic [FBM_OP_W-1:0] op_index;
+    logic [FBM_ELEMENT_W-1:0] element;
+  } fbm_tag_t;
+
   typedef struct packed {
     logic [FBM_COUNT_W-1:0] limit;  // 0 = no limit
     logic target;  // 1 = memory

@@ -219,6 +219,21 @@ module shk_top
   logic fuse_apply;
   logic fuse_program;
 
+  // FAIL-BITMAP WIRING
+  logic [NUM_MEMS-1:0] col_latency2;
+  fbm_entry_t [NUM_CTRLS-1:0] ctrl_entry;
+  logic [NUM_CTRLS-1:0] ctrl_entry_valid;
+  logic [NUM_CTRLS-1:0] entry_room;
+  logic [NUM_CTRLS-1:0] entry_busy;
+  logic fbm_pin_select;
+  bus_word_t fbm_pin_word;
+  fbm_entry_t diag_entry;
+  logic diag_valid;
+  logic diag_ready;
+  logic diag_pending;
+  logic diag_target_memory;
+  logic diag_empty;
+
   // SEQUENCER AND REGISTER WIRING
   logic ist_start;
   logic ist_lock;
@@ -324,7 +339,9 @@ module shk_top
     .i_node_bus(node_bus_out),
     .i_node_enable(node_enable),
     .o_tbus(tbus_out),
-    .o_latency(latency)
+    .o_latency(latency),
+    .i_fbm_select(fbm_pin_select),
+    .i_fbm_word(fbm_pin_word)
   );
 
   // SCAN NODES
@@ -435,13 +452,65 @@ module shk_top
   end
 
   // RELEASE 1.2 SLOTS
-  // The fail-bitmap, scheduler and bus segment slots stay in the path of every build, locked
-  // closed until their units are built.
+  // The scheduler and bus segment slots stay in the path of every build, locked closed until
+  // their units are built.
   logic unused_release_slots;
 
-  assign unused_release_slots = ^seg_si[SEG_BUS_CFG:SEG_FBM_CFG];
-  assign seg_so[SEG_BUS_CFG:SEG_FBM_CFG] = '0;
-  assign seg_lock[SEG_BUS_CFG:SEG_FBM_CFG] = '1;
+  assign unused_release_slots = ^seg_si[SEG_BUS_CFG:SEG_SCHED_CFG];
+  assign seg_so[SEG_BUS_CFG:SEG_SCHED_CFG] = '0;
+  assign seg_lock[SEG_BUS_CFG:SEG_SCHED_CFG] = '1;
+
+  // FAIL-BITMAP UPLOAD
+  if (FBM_EN) begin : g_fbm
+    logic [NUM_CTRLS-1:0] ctrl_take;
+
+    shk_fbm #(
+      .MEM_TABLE(MEM_TABLE)
+    ) u_fbm (
+      .clk(clk),
+      .i_rst_n(i_rst_n),
+      .i_scan_ctl(scan_ctl),
+      .i_cfg_sel(seg_sel[SEG_FBM_CFG]),
+      .i_cfg_si(seg_si[SEG_FBM_CFG]),
+      .o_cfg_so(seg_so[SEG_FBM_CFG]),
+      .i_status_sel(seg_sel[SEG_FBM_STATUS]),
+      .i_status_si(seg_si[SEG_FBM_STATUS]),
+      .o_status_so(seg_so[SEG_FBM_STATUS]),
+      .i_entry(ctrl_entry),
+      .i_entry_valid(ctrl_entry_valid),
+      .i_take(ctrl_take),
+      .o_room(entry_room),
+      .o_busy(entry_busy),
+      .o_pin_select(fbm_pin_select),
+      .o_pin_word(fbm_pin_word),
+      .o_mem_entry(diag_entry),
+      .o_mem_valid(diag_valid),
+      .i_mem_ready(diag_ready),
+      .i_mem_pending(diag_pending),
+      .o_target_memory(diag_target_memory),
+      .o_empty(diag_empty)
+    );
+
+    // A take is a push into the FIFO.
+    assign ctrl_take = record_valid;
+    assign seg_lock[SEG_FBM_STATUS:SEG_FBM_CFG] = '0;
+  end else begin : g_no_fbm
+    // The two slots stay in the path, locked closed, so every build has the same path.
+    logic unused_fbm;
+
+    assign unused_fbm = ^{seg_si[SEG_FBM_STATUS:SEG_FBM_CFG], ctrl_entry, ctrl_entry_valid,
+                          diag_ready, diag_pending};
+    assign entry_room = '1;
+    assign entry_busy = '0;
+    assign fbm_pin_select = 1'b0;
+    assign fbm_pin_word = '0;
+    assign diag_entry = '0;
+    assign diag_valid = 1'b0;
+    assign diag_target_memory = 1'b0;
+    assign diag_empty = 1'b1;
+    assign seg_so[SEG_FBM_STATUS:SEG_FBM_CFG] = '0;
+    assign seg_lock[SEG_FBM_STATUS:SEG_FBM_CFG] = '1;
+  end
 
   // MARCH CONTROLLERS, COLLARS AND FAULT FIFOS
   for (genvar c = 0; c < NUM_CTRLS; c++) begin : g_ctrl
@@ -477,7 +546,12 @@ module shk_top
       .o_busy(ctrl_busy[c]),
       .o_done(ctrl_done[c]),
       .o_fail(ctrl_fail[c]),
-      .o_refused(ctrl_refused[c])
+      .o_refused(ctrl_refused[c]),
+      .i_col_latency2(col_latency2[FIRST+:MEMS_PER_CTRL]),
+      .i_entry_room(entry_room[c]),
+      .i_entry_busy(entry_busy[c]),
+      .o_entry(ctrl_entry[c]),
+      .o_entry_valid(ctrl_entry_valid[c])
     );
 
     // A start waits for the analysis of the last run to finish.
@@ -535,6 +609,7 @@ module shk_top
         .i_hold(mem_hold[c]),
         .o_enable(col_enable[M]),
         .o_group(col_group[M]),
+        .o_latency2(col_latency2[M]),
         .o_fail(col_fail[M]),
         .o_rec_valid(col_rec_valid[M]),
         .o_rec(col_rec[M]),
@@ -680,6 +755,12 @@ module shk_top
       .o_error(ist_error),
       .o_done_set(ist_done_set)
     );
+
+    logic unused_diag;
+
+    assign unused_diag = ^{diag_entry, diag_valid, diag_target_memory, diag_empty};
+    assign diag_ready = 1'b1;
+    assign diag_pending = 1'b0;
   end else begin : g_no_ist
     // The register block answers a start itself in this build.
     logic unused_ist;
@@ -717,6 +798,13 @@ module shk_top
     assign o_axi_wstrb = '0;
     assign o_axi_wlast = 1'b0;
     assign o_axi_bready = 1'b0;
+
+    // With no writer every memory-target entry is taken at once and counted as dropped.
+    logic unused_diag;
+
+    assign unused_diag = ^{diag_entry, diag_valid, diag_target_memory, diag_empty};
+    assign diag_ready = 1'b1;
+    assign diag_pending = 1'b0;
   end
 
   // REGISTERS
