@@ -949,7 +949,8 @@ Controller status segment
 
 A start while busy is ignored. A start is refused while the repair-chain SIB
 is open, while the loader owns the chain, or while the controller's
-``analysis_busy`` is 1.
+``analysis_busy`` is 1. With the scheduler on, an accepted start is first
+checked against the budget (see Power-budgeted scheduler).
 
 Fault FIFO configuration segment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1399,7 +1400,7 @@ System port and ready
 ~~~~~~~~~~~~~~~~~~~~~
 
 ``o_mem_ready`` is low while the memory is under test (its collar is enabled
-and its controller is busy), while the fuse load runs, while the chain SIB is
+and its controller is busy, but not during the scheduler's start check), while the fuse load runs, while the chain SIB is
 open, while the loader owns the chain, and during ``i_rst_n``. In a cycle in
 which ``o_mem_ready`` is high, the macro inputs follow ``i_sys_ce``,
 ``i_sys_we``, ``i_sys_addr`` and ``i_sys_wdata`` combinationally. In a cycle in
@@ -1980,7 +1981,8 @@ between each pair of loads. Let the start command act at Update-DR in cycle
 - From cycle ``u + 1``, ``busy`` is 1 and the unit owns the core ports of the
   selected cores. Its outputs are low in that cycle.
 - Load ``k`` (k = 1 to ``N + 1``) shifts in cycles ``s_k`` to ``s_k + L - 1``,
-  with ``s_1 = u + 2``. In these cycles ``o_core_scan_en`` and
+  with ``s_1 = u + 2`` (later with the scheduler on, see Power-budgeted
+  scheduler). In these cycles ``o_core_scan_en`` and
   ``o_core_shift_en`` are high on every selected core. Let ``e_k = s_k + L``,
   the first cycle after the load.
 - After load ``k`` (k up to ``N``) comes the capture. From cycle ``e_k``,
@@ -2027,8 +2029,9 @@ A start while ``busy`` is 1 is ignored. A start is refused when ``cores`` is
 0, when ``seed`` is 0, or when any selected core's node has ``enable`` 1, has
 ``busy`` 1, or drives ``o_core_scan_en``, ``o_core_shift_en`` or
 ``o_core_capture_req`` high in the cycle of the start. The last case covers a
-node whose pattern set ended with an unacknowledged capture. A refused start
-sets ``refused`` and changes nothing else. An accepted start clears ``done``,
+node whose pattern set ended with an unacknowledged capture. With the
+scheduler on, a start is also refused when the run weighs more than the
+budget. A refused start sets ``refused`` and changes nothing else. An accepted start clears ``done``,
 ``refused``, ``overrun``, ``loads`` and every MISR.
 
 Core ports
@@ -2236,6 +2239,264 @@ With ``AUTH_EN`` = 0 the TAP is always open, AUTH acts as BYPASS,
 ``o_auth_nonce_req`` is 0, ``AUTH_STATUS`` reads 0 and ``AUTH_CTRL`` writes
 are ignored.
 
+Power-budgeted scheduler
+------------------------
+
+The supply grid limits how many memories and cores can be under test at once.
+With the scheduler on, each March group and each logic BIST run starts only
+when its weight fits in a budget, and the grid never carries more than the
+budget allows. The scheduler has four requesters: controllers 0, 1 and 2 and
+the logic BIST. In every mask below, bits 0 to 2 are the controllers and bit 3
+is the logic BIST. It is configured and read through slots 85 and 86 of the
+setup network, and ``SCHED_STATUS`` shows the status fields to software.
+
+Configuration segment
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Description
+   * - 4m+3:4m
+     - ``collar_weight[m]``
+     - 0
+     - Weight of collar ``m`` (m = 0 to 23, so controller ``m / 8``, slot
+       ``m % 8``)
+   * - 96+4n+3:96+4n
+     - ``core_weight[n]``
+     - 0
+     - Weight of core ``n`` (n = 0 to 7) in a logic BIST run
+   * - 136:128
+     - ``budget``
+     - 0
+     - The largest running total allowed
+   * - 137
+     - ``enable``
+     - 0
+     - 1 schedules every request against the budget. 0 grants every request
+       at once.
+
+Status segment
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - ``cancel``
+     - Command. A 1 at Update-DR cancels a logic BIST run that waits (below).
+   * - 9:1
+     - ``total``
+     - The running total, the sum of the granted weights not yet released.
+   * - 13:10
+     - ``waiting``
+     - Requesters with a request not yet granted.
+   * - 17:14
+     - ``running``
+     - Requesters holding a grant, not yet released.
+   * - 21:18
+     - ``refused``
+     - Requesters whose last start was refused for its weight.
+
+Weights
+~~~~~~~
+
+A weight is 0 to 15 in any unit the integrator chooses. The weight of a March
+group is the sum of the weights of the controller's collars that have
+``enable`` 1 and that group number. The weight of a logic BIST run is the sum
+of the weights of the cores in ``cores``. Either sum is 0 to 120, and a weight
+of 0 always fits. The scheduler reads the weights, the budget and the enable
+when it uses them, because the configuration is written only while nothing
+waits or runs.
+
+Start check
+~~~~~~~~~~~
+
+With ``enable`` 1, a start is refused when the March group or the logic BIST
+run that it would make weighs more than the budget. A refused start sets
+``refused`` in the unit's status and its bit in the scheduler's ``refused``
+mask, and changes nothing else. A run therefore never stops part-way for the
+budget. With ``enable`` 0 no start is checked and starts behave as in release
+1.1.
+
+A controller checks one group number a cycle. Let its start command act at
+Update-DR in cycle ``u``, with the controller idle and the start not refused
+for the release 1.1 reasons (see Controller status segment), which are
+checked in cycle ``u`` as before. Then:
+
+- In cycles ``u + 1`` to ``u + 8`` the controller checks groups 0 to 7, group
+  ``g`` in cycle ``u + 1 + g``. Groups without an enabled collar weigh 0.
+  During these cycles ``busy`` reads 1, ``done`` and ``refused`` read 0, and a
+  further start is ignored. The memories stay ready for the system,
+  ``analysis_busy`` stays 0 and no analysis test starts.
+- If any group weighs more than the budget, the start is refused at the end
+  of cycle ``u + 8``. From cycle ``u + 9`` ``busy`` is 0, ``refused`` is 1 and
+  ``done``, ``fail`` and ``group`` hold their values from before the command.
+  ``bist_done`` is not set.
+- Otherwise the start is accepted at the end of cycle ``u + 8``, and the run
+  goes on exactly as a release 1.1 run whose start acted in cycle ``u + 8``,
+  except that each group waits for its grant.
+
+Because ``busy`` is 1 from cycle ``u + 1``, WAIT_DONE cannot pass during the
+check. The logic BIST is checked in the cycle of its start, with the other
+refusal reasons (see Start and refusal), so a refused logic BIST start
+behaves exactly as in release 1.1.
+
+The ``refused`` mask bit of a controller clears when a start command acts on
+the idle controller and is set when the start is refused for weight at the end
+of its check. The logic BIST's bit takes the result of the weight check at
+every start that is not ignored, so it is 1 after a start whose run weighs more
+than the budget, whatever other reason also refused it. A start that is
+ignored, and a cancel, leave the mask as it is.
+
+Requests and grants
+~~~~~~~~~~~~~~~~~~~
+
+A controller requests a grant before each group, and the logic BIST requests
+one for its run. Each requester has at most one request or grant at a time.
+
+- A controller makes its first request two cycles after its start is
+  accepted (cycle ``u + 10`` with ``enable`` 1, ``u + 2`` with ``enable`` 0),
+  and the request for each later group in the cycle after the last macro
+  access of the group before. Let ``G`` be the cycle of the grant. The group's
+  first macro access is in cycle ``G + 2``, or later if the fault FIFO pauses
+  the controller.
+- The logic BIST requests after an accepted start, in cycle ``u + 10`` with
+  ``enable`` 1 and in cycle ``u + 1`` with ``enable`` 0, ``u`` being the
+  cycle of its start. A controller started by the same Update-DR makes its
+  first request in the same cycle. From cycle ``u + 1`` until its grant the
+  logic BIST is busy, owns its cores and holds their control outputs low.
+  Load 1 starts in cycle ``s_1 = G + 1``, and the run-time formula of the
+  logic BIST gains ``G - u - 1`` cycles.
+
+With ``enable`` 1, a request made in cycle ``t`` waits from cycle ``t + 1``
+(its ``waiting`` bit reads 1). Waiting requests are kept in the order in
+which they were made, and requests made in one cycle in the order controller
+0, 1, 2, logic BIST. In each cycle only the first waiting request can be
+granted, and it is granted when ``total + weight <= budget`` with the
+``total`` of that cycle. So at most one request is granted a cycle, the first
+grant comes in cycle ``t + 1`` at the earliest, and a waiting request that does
+not fit holds back every request behind it, whatever their weights.
+
+With ``enable`` 0, every request is granted in the cycle in which it is made,
+several in one cycle if need be. Every cycle count of release 1.1 then holds,
+for March runs and for logic BIST runs alike.
+
+A grant stores the request's weight for its requester. The requester's
+``running`` bit reads 1 from cycle ``G + 1`` until the release, and ``total``
+is the sum of the stored weights of the running requesters. This holds for
+both values of ``enable``.
+
+Release
+~~~~~~~
+
+A controller releases the weight of a group when the group's last macro
+access is issued. For a last access in cycle ``x``, the ``running`` bit and
+``total`` drop in cycle ``x + 2``. The logic BIST releases the weight of a run
+when the run ends, and the ``running`` bit and ``total`` drop in the cycle in
+which its ``busy`` falls, whether the run completed or ended with overrun. A
+grant in the cycle before the drop still sees the higher total. Each grant is
+released exactly once, and the total never depends on configuration written
+after the grant.
+
+Timing with a budget that never binds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``enable`` 1 and a budget at least the sum of every weight in use, the
+first waiting request is granted in every cycle. A request made in cycle
+``t`` is then granted in cycle ``t + 1 + a``, where ``a`` is the number of
+requests ahead of it that are still waiting in cycle ``t + 1``. One Update-DR
+that starts the three controllers and the logic BIST gives four requests in
+cycle ``u + 10``, granted in cycles ``u + 11`` to ``u + 14``, and no grant
+comes more than four cycles after its request. The wait lies between groups,
+so the ``10 N + 64`` bound of a March C- group still holds.
+
+.. list-table:: Cycles after a start at Update-DR in cycle ``u``, nothing failing
+   :header-rows: 1
+
+   * - Event
+     - ``enable`` 0
+     - ``enable`` 1
+   * - Controller ``busy`` rises
+     - ``u + 1``
+     - ``u + 1``
+   * - Controller start accepted or refused for weight (end of cycle)
+     - ``u``
+     - ``u + 8``
+   * - First request of a controller
+     - ``u + 2``
+     - ``u + 10``
+   * - Request of the logic BIST
+     - ``u + 1``
+     - ``u + 10``
+   * - Grant ``G``
+     - the request's cycle
+     - the request's cycle + 1 at the earliest
+   * - First macro access of a group
+     - ``G + 2``
+     - ``G + 2``
+   * - First shift of a logic BIST run
+     - ``G + 1``
+     - ``G + 1``
+
+Cancel
+~~~~~~
+
+A cancel ends a logic BIST run that is busy and not yet granted. It comes from
+the ``cancel`` command bit at Update-DR, or from a write of 1 to
+``SCHED_CTRL.cancel``, which acts in the cycle after the write's access phase.
+A cancel that acts in cycle ``c`` withdraws the request, if one was made, and
+from cycle ``c + 1`` the logic BIST has ``busy`` 0, ``refused`` 1 and
+``done`` 0, every core is back with its node, and ``lbist_done`` is set. The
+overrun bits, ``loads`` and the signatures keep the values that the accepted
+start gave them (all 0). A WAIT_DONE that selects the logic BIST does not pass
+after a cancel.
+
+A cancel in the cycle of the logic BIST's grant has no effect, and neither has
+a cancel while the logic BIST is idle or running. Controllers' requests cannot
+be cancelled.
+
+Progress
+~~~~~~~~
+
+Every weight fits in the budget on its own, because the start check has
+refused the others. The first waiting request is therefore granted at the
+latest in the first cycle in which nothing is running. If every grant is
+released within ``D`` cycles (from ``G`` to the cycle in which its ``running``
+bit drops), a request is granted within ``3 D + 1`` cycles of being made,
+because at most three tests can be granted before it.
+
+A March group releases its weight within a bounded time as long as its fault
+FIFO drains, which the analysis engine always does and which a fail log does
+when it is popped. A logic BIST run ends within its window rule. A log-only
+group whose FIFO is full and never popped holds its weight for ever, and
+requests behind it wait. A waiting logic BIST run can then be cancelled.
+
+Resets and configuration changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``i_rst_n`` clears the configuration, every request, grant and mask, and ends
+every run. ``i_trst_n`` does not affect the scheduler.
+
+Configuration written while any request waits or any requester runs is not
+allowed, and its effect on the scheduler is unspecified. The ``total`` stays
+the sum of the stored weights, so it never goes below 0, and nothing outside
+the scheduler and the waiting requesters is affected.
+
+Build without the scheduler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``SCHED_EN`` = 0 slots 85 and 86 stay in the path as SIBs that capture 0
+and never open. Every request is granted in the cycle in which it is made, no
+start is checked, ``SCHED_STATUS`` reads 0 and ``SCHED_CTRL`` writes are
+ignored.
+
 APB registers
 -------------
 
@@ -2432,6 +2693,31 @@ Contention
        drives a core control output high, or with ``cores`` or ``seed`` 0
      - Refused, ``refused`` set.
    * - Logic BIST start while a run is busy
+     - Ignored.
+   * - Requests of several requesters made in one cycle, ``enable`` 1
+     - Granted one a cycle, from the next cycle, in the order controller 0,
+       1, 2, logic BIST, each when it fits.
+   * - Release and grant in one cycle
+     - The grant is decided on the total before the release. Both act at the
+       end of the cycle.
+   * - A controller's release of one group and its request for the next in
+       one cycle
+     - Both act. The request waits like any other.
+   * - Cancel in the cycle of the logic BIST's grant
+     - The grant wins. The run goes on and the cancel has no effect.
+   * - Cancel while the logic BIST is idle or running, or from APB and the
+       status segment in one cycle
+     - No effect, or one cancel.
+   * - Start refused for weight while other requests wait
+     - Refused, ``refused`` and the mask bit set. The waiting requests and
+       their order do not change.
+   * - Light request made after a waiting heavy one that does not fit
+     - It waits behind the heavy one, whatever its weight.
+   * - Scheduler configuration written while a request waits or a requester
+       runs
+     - Not allowed. Its effect on the scheduler is unspecified, and the total
+       never goes below 0.
+   * - Controller start while its start check runs
      - Ignored.
    * - Node enabled while the logic BIST owns its core
      - The node's outputs do not reach the core, and its status and returned
