@@ -65,6 +65,10 @@ Parameters and build options
      - 1
      - 0 removes the power-budgeted scheduler. Every start then runs at
        once, and its two slots stay in the setup network and never open.
+   * - ``BUS_SEGMENTS``
+     - 2
+     - Bus segments, 1 or 2. 1 builds the single bus of release 1.1 (see
+       Bus segments).
    * - ``IDCODE``
      - ``32'h1535_0001``
      - The TAP's IDCODE value. The integrator sets the manufacturer field.
@@ -74,7 +78,7 @@ Parameters and build options
 
 ``IST_EN``, ``BIRA_EN`` and ``COMPARE_EN`` read back in the global segment,
 and every option reads back in the ``BUILD`` register. Each combination of
-the seven options is a supported build.
+the eight options is a supported build.
 
 Memory table
 ~~~~~~~~~~~~
@@ -264,6 +268,26 @@ Test bus
      - out
      - 1
      - The returned word is valid.
+   * - ``i_tbus1_data``
+     - in
+     - 16
+     - Bus word from the tester for segment 1 (pin pair 1).
+   * - ``i_tbus1_valid``
+     - in
+     - 1
+     - The word on pin pair 1 is valid.
+   * - ``o_tbus1_data``
+     - out
+     - 16
+     - Word returned by segment 1.
+   * - ``o_tbus1_valid``
+     - out
+     - 1
+     - The word returned by segment 1 is valid.
+
+The first four ports are pin pair 0 and the last four pin pair 1. Pin pair 1
+is used in parallel mode only (see Bus segments). An integration that ties its
+inputs to 0 and leaves its outputs open can use serial mode only.
 
 Cores
 ~~~~~
@@ -626,9 +650,7 @@ Release 1.0 had 80 slots. Slots 80 to 82 were appended for the logic BIST in
 release 1.1, and slots 83 to 87 for the fail-bitmap upload, the scheduler and
 the bus segments in release 1.2, in every build. This is an interface change:
 a program written for release 1.1 must add five bits for the new SIBs at the
-TDI end of every scan, and one written for release 1.0 eight bits. The bus
-segment slot (87) is not built in this release. Its SIB reads 0 and never
-opens.
+TDI end of every scan, and one written for release 1.0 eight bits.
 
 .. list-table:: Slots, from TDO
    :header-rows: 1
@@ -695,7 +717,7 @@ opens.
      - 22
    * - 87
      - bus segment configuration
-     - not built
+     - 33
 
 For example, with only slot 1 open the path is 129 bits: position 0 is the
 global SIB, position 1 is slot 1's SIB, positions 2 to 47 are node 0's
@@ -724,8 +746,8 @@ registers then hold the fuse content.
 The logic BIST signature SIB (slot 82) is locked while a logic BIST run is
 busy and in the Update-DR cycle of a logic BIST start command. With
 ``LBIST_EN`` = 0 the SIBs of slots 80 to 82 are always locked, with
-``FBM_EN`` = 0 those of slots 83 and 84, and with ``SCHED_EN`` = 0 those of
-slots 85 and 86. The SIB of slot 87 is always locked.
+``FBM_EN`` = 0 those of slots 83 and 84, with ``SCHED_EN`` = 0 those of
+slots 85 and 86, and with ``BUS_SEGMENTS`` = 1 that of slot 87.
 
 Global segment
 ~~~~~~~~~~~~~~
@@ -752,7 +774,7 @@ Global segment
    * - 31:24
      - ``latency``
      - read-only
-     - Pin-to-pin latency of the bus in cycles
+     - Latency of pin pair 0 in cycles (see Bus path and Bus segments)
    * - 32
      - ``ist_en``
      - read-only
@@ -1167,9 +1189,13 @@ Test bus and stream format
 Bus path
 ~~~~~~~~
 
-The input register takes the word on the pins at the end of each cycle while
-the pin-bus enable is 1, and the sequencer's word otherwise (a gap when the
-sequencer is not playing). The word then passes node 0 to node 7, with
+This section describes serial mode, the only mode of a build with
+``BUS_SEGMENTS`` = 1 and the mode after ``i_rst_n`` in every build. Parallel
+mode is described under Bus segments.
+
+The input register takes the word on pin pair 0 at the end of each cycle
+while the pin-bus enable is 1, and the sequencer's lane 0 word otherwise (a
+gap when the sequencer is not playing). The word then passes node 0 to node 7, with
 ``PIPE_STAGES`` registers between consecutive nodes, and the return register
 drives ``o_tbus_data`` and ``o_tbus_valid``. A selected node delays the bus by
 ``NODE_LATENCY`` = 5 cycles, and a deselected node by 1. The pin-to-pin
@@ -1367,6 +1393,140 @@ For the six-core concurrent test with 16 channels each, ``W = 12`` words carry
 no padding, and the overhead per pattern is the 6-word mask slice and one
 control word. The efficiency is ``12P / (12P + 7)``, at least 95 % for
 ``P >= 12``.
+
+The split six-core test runs the same cores in parallel mode, cores 0 to 2 on
+segment 0 and cores 4 to 6 on segment 1. Each segment has ``W = 6``,
+``Wm = 6`` and a mask slice every pattern, with its three nodes at ``O = 0``,
+32 and 64. The efficiency of each segment is ``6P / (6P + 7)``, at least 95 %
+for ``P >= 23``, and the test runs ``P = 24``: 144 of 151 words (95.4 %). A
+pattern then takes 151 cycles against 295 in serial mode. The targets are at
+least 95 % on each segment, at most 8 words of overhead per pattern, and at
+most 55 % of the serial mode's cycles for the whole set, from the pins and
+from the sequencer.
+
+Bus segments
+------------
+
+With ``BUS_SEGMENTS`` = 2 the bus is split into two segments of four nodes.
+Segment 0 is nodes 0 to 3 and segment 1 nodes 4 to 7. Each segment has its own
+input register and return register. The bus runs in one of two modes, set by
+the ``parallel`` bit of slot 87:
+
+- **Serial mode** (``parallel`` 0, after ``i_rst_n``). Node 4 takes the output
+  of node 3 through the usual ``PIPE_STAGES`` registers, and pin pair 0
+  returns the output of node 7. Every stream, the latency and the timing are
+  those of the Bus path section. Pin pair 1's inputs are ignored and its
+  outputs are 0.
+- **Parallel mode** (``parallel`` 1). Segment ``s`` takes pin pair ``s``
+  while the pin-bus enable is 1, or the sequencer's lane ``s`` otherwise (a
+  gap when that lane is not playing), and returns on pin pair ``s``. No word
+  passes from node 3 to node 4. Nodes 0 to 3 count with the geometry of the
+  global segment, and nodes 4 to 7 with segment 1's geometry from slot 87.
+
+Each segment is a bus of its own in parallel mode. Everything in Test bus and
+stream format applies to it with its own pins, geometry and latency, and the
+two pattern sets may differ in geometry, length and timing.
+
+Configuration segment
+~~~~~~~~~~~~~~~~~~~~~
+
+Slot 87 is a configuration segment, shifted in place like the global segment.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0
+     - ``parallel``
+     - 0
+     - 1 parallel mode, 0 serial mode
+   * - 4:1
+     - ``words``
+     - 0
+     - ``W - 1`` of segment 1
+   * - 8:5
+     - ``mask_words``
+     - 0
+     - ``Wm - 1`` of segment 1
+   * - 24:9
+     - ``slices``
+     - 0
+     - ``P - 1`` of segment 1
+   * - 32:25
+     - ``latency``
+     - read-only
+     - Latency of pin pair 1 in cycles, 0 in serial mode
+
+The segment must be written only while every node is idle, no PLAY runs and
+no valid word is on its way through the bus. The new mode and geometry apply
+to the words that enter the input registers after the Update-DR of that
+write. Segment 1's geometry has no effect in serial mode.
+
+Latency
+~~~~~~~
+
+A selected node delays its segment by ``NODE_LATENCY`` = 5 cycles and a
+deselected node by 1, as on the single bus. In parallel mode a word on pin
+pair ``s`` in cycle ``t`` appears on the outputs of pin pair ``s`` in cycle
+``t + latency_s``, whether valid or not, with
+
+``latency_s = 2 + 5 * sel_s + (4 - sel_s) + 3 * PIPE_STAGES``
+
+where ``sel_s`` is the number of selected nodes of segment ``s``. Node
+``4s + j`` sees the word in cycle ``t + 1 + j * PIPE_STAGES`` plus the
+latencies of the nodes of segment ``s`` before it. The global segment's
+``latency`` field gives ``latency_0`` and slot 87's ``latency`` field gives
+``latency_1``. In serial mode the global field gives the latency of the whole
+bus and slot 87's field reads 0. ``BUILD`` reports the same two values. Both
+follow the current node enables and mode.
+
+Draining in parallel mode follows the Draining section for each segment on
+its own. A node of segment ``s`` has applied the last slices of its stream
+once ``END`` has left the return register of segment ``s``, ``latency_s``
+cycles after it entered the segment's input register.
+
+Capture response limit
+~~~~~~~~~~~~~~~~~~~~~~
+
+The response limit of the Capture handshake section holds in both modes and
+follows from each node's own stream. When every pattern starts with a mask
+slice, ``S = P`` and the stream has no gaps, the first shift of the next
+pattern comes in cycle ``c + Wm + 3 + q``, with ``q = (O + 2C - 1) / 16`` the
+word of the node's last field bit, so the limit is ``d <= Wm + q``. On the
+split six-core stream (see Bus efficiency) the three nodes of each segment
+get ``d <= 7``, 9 and 11, the limits of nodes 0 to 2 on the released six-core
+stream. The split stream pads its mask slices to 6 words for this reason.
+With 3-word mask slices the first node's limit would be 4, below the
+released clock controllers' response.
+
+Sequencer lanes
+~~~~~~~~~~~~~~~
+
+The sequencer drives two lanes of bus words, lane 0 to segment 0's input
+register and lane 1 to segment 1's. In serial mode only lane 0 is used, and it
+feeds the whole bus. The PLAY command's lane field (see Commands) selects
+lane 0, lane 1 or both. A PLAY on both lanes reads one 32-bit payload word a
+cycle, which needs the read rate given under Commands.
+
+Build with one segment
+~~~~~~~~~~~~~~~~~~~~~~
+
+With ``BUS_SEGMENTS`` = 1 the bus is always in serial mode. The ports of pin
+pair 1 exist, its inputs are ignored and its outputs are 0. The SIB of slot 87
+captures 0 and never opens, ``BUILD.segments`` and ``BUILD.latency1`` read 0,
+and a PLAY with a lane field other than lane 0 is an unknown command.
+
+Resets
+~~~~~~
+
+``i_rst_n`` sets serial mode and clears segment 1's geometry, both input
+registers and both return registers, so pin pair 1's outputs are 0 in the
+first cycle after reset. ``i_trst_n`` and Test-Logic-Reset clear the pin-bus
+enable, so both input registers take the sequencer's lanes, and leave the mode
+and segment 1's geometry as they are.
 
 Memory test
 -----------
@@ -1748,8 +1908,8 @@ Commands
      - ``ceil(n / 32)`` words
    * - ``2``
      - PLAY
-     - bits 23:0 ``m`` (1 or more)
-     - ``ceil(m / 2)`` words
+     - bits 25:24 lane, bits 23:0 ``m`` (1 or more)
+     - ``ceil(m / 2)`` words, ``m`` with both lanes
    * - ``3``
      - WAIT
      - bits 27:0 cycles
@@ -1764,11 +1924,30 @@ Commands
   ``i % 32`` of payload word ``i / 32``, and bit 0 is shifted in first. With
   the record bit set, the bits shifted out are appended to the result block in
   the same packing, starting a new word.
-- **PLAY** puts ``m`` bus words on the bus: word ``2k`` is bits 15:0 of payload
-  word ``k``, and word ``2k + 1`` its bits 31:16. Words go out one per cycle
-  when available, with gaps otherwise.
+- **PLAY** puts bus words on the lanes given by its lane field (see Bus
+  segments). Bits 27:26 are ignored.
+
+  - Lane 0 (``0``) or lane 1 (``1``): ``m`` words on that lane. Word ``2k``
+    is bits 15:0 of payload word ``k``, and word ``2k + 1`` its bits 31:16.
+    Words go out one per cycle when available, with gaps otherwise. The other
+    lane has gaps.
+  - Both lanes (``2``): ``m`` words on each lane. Payload word ``k`` gives
+    word ``k`` of lane 0 in its bits 15:0 and word ``k`` of lane 1 in its bits
+    31:16, in the same cycle. Payload words go out one per cycle when
+    available, with a gap on both lanes otherwise. A program pads the shorter
+    of two pattern sets with words that an idle node ignores (any word but
+    ``START``) after its ``END``, or plays the rest of the longer one with a
+    single-lane PLAY.
+
+  Lane 0 is the encoding of release 1.1. Lane 1 and both lanes are allowed in
+  parallel mode only. In serial mode, and with ``BUS_SEGMENTS`` = 1, they are
+  unknown commands, and lane field ``3`` is an unknown command in every mode.
+  An unknown PLAY puts no word on either lane.
 - A SCAN after a PLAY starts only after the last PLAY word has left the return
-  register, ``latency`` cycles after it entered the input register.
+  register, ``latency`` cycles after it entered the input register. In
+  parallel mode it waits until the last word of each lane has left its
+  segment's return register, so after a PLAY on both lanes the longer of
+  ``latency_0`` and ``latency_1`` decides.
 - **WAIT** of ``c`` cycles lasts ``c + 1`` cycles, its own included (0 allowed).
 - **WAIT_DONE** waits until every selected controller is not busy, has
   ``done`` set and has ``analysis_busy`` 0, and, with bit 27 set, the logic
@@ -1777,18 +1956,24 @@ Commands
   in none of them. A mask of 0 in bits 27:24 ends the wait at once. The
   longest logic BIST run is far longer than the largest timeout, so a program
   puts WAITs before the WAIT_DONE of a long run.
-- An opcode from 5 to 15, a SCAN with ``n`` = 0 and a PLAY with ``m`` = 0 are
-  unknown commands.
+- An opcode from 5 to 15, a SCAN with ``n`` = 0, a PLAY with ``m`` = 0 and a
+  PLAY whose lane field the mode does not allow are unknown commands.
 
 The sequencer owns the setup network from the start of a run to its end,
 unless the TAP owns it. Ownership changes close every SIB, so a run starts
 from the closed network, and SIBs that it opened close when it ends. During a
-PLAY the pin-bus enable is 0, so the input register takes the sequencer's
+PLAY the pin-bus enable is 0, so the input registers take the sequencer's
 words.
 
-Reads use INCR bursts of 4-byte beats, at most 16 beats, never crossing a
-4 KB boundary, with up to two bursts outstanding and ID 0. With read latency
-up to 16 cycles the sequencer keeps PLAY at one word per cycle. Writes use
+Reads use INCR bursts of 4-byte beats that never cross a 32-byte boundary, so
+a burst has at most 8 beats and never crosses a 4 KB boundary. At most four
+read bursts are outstanding, each from the cycle in which its address is
+first valid to the cycle in which its last beat is taken, and every burst has
+ID 0. Release 1.1 used bursts of up to 16 beats with two outstanding, which
+cannot keep up with a PLAY on both lanes. With read latency up to 16 cycles
+(from the address handshake to the first beat) and no backpressure on the
+read channels, the sequencer reads one beat a cycle. A PLAY then has no gap
+after its first word, on either lane. Writes use
 INCR bursts with all strobes set and ID 0, and every write response is
 checked. Every burst has ``size`` 2 (4 bytes), ``burst`` INCR, ``cache``
 ``4'b0010`` and ``prot`` ``3'b000``.
@@ -2256,7 +2441,8 @@ gives this map to software.
      - ``BUILD``
      - RO
      - 0 ``ist_en``, 1 ``bira_en``, 2 ``compare_en``, 3 ``lbist_en``,
-       4 ``auth_en``, 5 ``fbm_en``, 6 ``sched_en``, 15:8 ``latency``
+       4 ``auth_en``, 5 ``fbm_en``, 6 ``sched_en``, 7 ``segments``,
+       15:8 ``latency``, 23:16 ``latency1``
    * - ``0x004``
      - ``IST_CTRL``
      - RW
@@ -2362,7 +2548,9 @@ gives this map to software.
      - WO
      - 0 ``pop``, removes the head record if there is one
 
-``bist_done`` is set in the cycle after a controller's ``busy`` and
+``BUILD.segments`` is 1 when ``BUS_SEGMENTS`` is 2. ``BUILD.latency`` and
+``BUILD.latency1`` read the latency fields of the global segment and of slot
+87. ``bist_done`` is set in the cycle after a controller's ``busy`` and
 ``analysis_busy`` are both 0 for the first time after a run, so its results are
 final. ``fuse_done`` is set when the load, Apply or Program ends, refused ones
 included. ``lbist_done`` is set in the cycle in which a logic BIST run ends
@@ -2409,8 +2597,9 @@ Contention
    * - Configuration write while the unit is busy
      - Not allowed. Its effect on that unit is unspecified; nothing else is
        affected.
-   * - Pin-bus enable set while the sequencer plays
-     - The sequence ends with error 5 and the input register takes the pins.
+   * - Pin-bus enable set while the sequencer plays, on one lane or both
+     - The sequence ends with error 5, and from the next cycle the input
+       registers take the pins (both pin pairs in parallel mode).
    * - ``i_trst_n`` during the fuse load
      - No effect on the load. The chain SIB cannot be open then.
    * - March start while the controller's ``analysis_busy`` is 1
@@ -2458,6 +2647,23 @@ Contention
    * - New challenge in the cycle in which a pending nonce is offered
      - That nonce is not taken. The request stays high from the next cycle
        and takes the next nonce offered.
+   * - Bus segment slot written while a node is busy, a PLAY runs or a valid
+       word is on the bus
+     - Not allowed. The words on the bus, the returned streams and the
+       results of every node are unspecified until each node's configuration
+       is written again. Nothing else is affected.
+   * - PLAY on lane 1 or both lanes in serial mode or with ``BUS_SEGMENTS``
+       = 1, or with lane field 3
+     - Unknown command. The run ends with error 3 and no word of the PLAY
+       reaches either lane.
+   * - Words on pin pair 1 in serial mode, or while the pin-bus enable is 0
+     - Ignored. In serial mode ``o_tbus1_data`` and ``o_tbus1_valid`` stay 0.
+   * - Words on pin pair 0 and pin pair 1 in one cycle in parallel mode
+     - Each segment takes its own word, and neither affects the other.
+   * - Fail-bitmap upload to the pins while segment 1 streams in parallel
+       mode
+     - The entries replace only the words returned on pin pair 0. Segment 1
+       and pin pair 1 are not affected.
 
 Analysis engine unit
 --------------------
