@@ -6,7 +6,7 @@
 # cells can be counted. A unit that is not instantiated yet is reported as not built.
 kept_units() {
   local list=$1
-  local units="tap auth cfg pipe node mbc col bira bira_engine rep ist regs lbist lbist_mux"
+  local units="tap auth cfg pipe node mbc col bira bira_engine rep ist ist_diag regs lbist lbist_mux fbm sched"
   local list_dir files unit
   list_dir=$(dirname "$list")
   files=$(grep -vE '^\s*(#|//|$)' "$list" | sed "s|^|$list_dir/|")

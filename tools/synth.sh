@@ -121,9 +121,12 @@ rows = [
     ("engine", "shk_bira_engine", None, 6000, "estimate"),
     ("rep", "shk_rep", None, 2000, "estimate"),
     ("ist", "shk_ist", None, 4000, "estimate"),
+    ("ist diagnosis writer", "shk_ist_diag", None, 300, "estimate"),
     ("regs", "shk_regs", None, 1200, "estimate"),
     ("lbist", "shk_lbist", None, 2500, "estimate"),
     ("lbist port muxes", "shk_lbist_mux", None, 150, "estimate"),
+    ("fbm", "shk_fbm", None, 2000, "estimate"),
+    ("sched", "shk_sched", None, 1000, "estimate"),
 ]
 over_limit = False
 lines = [f"{'unit':<22} {'instances':>9} {'largest':>9} {'target':>7}  result"]
