@@ -76,8 +76,9 @@ mutants:
 	python3 scripts/mutants_run.py -j $(JOBS)
 
 mutants-draw:
-	@test -n "$(UNIT)" -a -n "$(COUNT)" || { echo "usage: make mutants-draw UNIT=unit COUNT=n"; exit 1; }
-	scripts/mutants_draw.sh $(UNIT) $(COUNT)
+	@test -n "$(UNIT)" -a -n "$(COUNT)" || \
+	  { echo "usage: make mutants-draw UNIT=unit[,unit] COUNT=n [TEST=name] [SINCE=rev]"; exit 1; }
+	scripts/mutants_draw.sh $(UNIT) $(COUNT) $(TEST) $(if $(SINCE),--since $(SINCE))
 
 clean:
 	rm -rf build

@@ -18,6 +18,10 @@ datapath, and the fault on each line was drawn from a fixed list of operators.
 A unit's lines come from ``shk_UNIT.sv``, ``shk_UNIT_*.sv`` and any other file
 named after the unit in ``dv/mutants/units.list``. Files that a longer unit
 name takes belong to that unit, so ``bira`` does not draw from ``bira_engine``.
+A feature that changes units drawn before draws again over its own new unit
+and the lines it added to the others since a given revision (``make
+mutants-draw UNIT=fbm,mbc SINCE=rev``), and its rows carry the first unit's
+name.
 Rows are only ever added. A row is removed only if it no longer builds or its
 line is gone.
 

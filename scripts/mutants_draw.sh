@@ -1,16 +1,26 @@
 #!/bin/bash
 set -euo pipefail
-if [ $# -lt 2 ]; then
-  echo "usage: $0 UNIT COUNT [TEST]" >&2
+usage() {
+  echo "usage: $0 UNIT[,UNIT...] COUNT [TEST] [--since REV]" >&2
   exit 1
-fi
-unit=$1
-if ! [[ $2 =~ ^[1-9][0-9]*$ ]]; then
+}
+since=
+args=()
+while [ $# -gt 0 ]; do
+  case $1 in
+    --since) [ $# -ge 2 ] || usage; since=$2; shift 2 ;;
+    *) args+=("$1"); shift ;;
+  esac
+done
+[ ${#args[@]} -ge 2 ] || usage
+units=${args[0]}
+unit=${units%%,*}
+if ! [[ ${args[1]} =~ ^[1-9][0-9]*$ ]]; then
   echo "mutants_draw: COUNT must be a positive number" >&2
   exit 1
 fi
-count=$2
-test_name=${3:-}
+count=${args[1]}
+test_name=${args[2]:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/doc/mutants.rst
 cd "$root"
@@ -21,26 +31,47 @@ cd "$root"
 # so bira does not draw from bira_engine.
 units_list=dv/mutants/units.list
 listed=$(sed 's/#.*//' "$units_list" 2>/dev/null | awk 'NF' || true)
-extra=$(awk -v u="$unit" '$1 == u { for (i = 2; i <= NF; i++) print $i }' <<<"$listed")
-others=$(awk -v u="$unit" '$1 != u && index($1, u "_") == 1 {
-  print "^shk_" $1 "(_[a-z0-9_]+)?\\.sv$"
-  for (i = 2; i <= NF; i++) print "^" $i "$"
-}' <<<"$listed")
-files=$(grep -vE '^\s*(#|//|$)' rtl/shk.f |
-  grep -E "^shk_${unit}(_[a-z0-9_]+)?\.sv$|$(printf '^%s$|' $extra)^$" |
-  { if [ -n "$others" ]; then grep -vE "$(paste -sd'|' <<<"$others")"; else cat; fi; } |
-  sed 's|^|rtl/|' || true)
+unit_files() {
+  local name=$1 extra others
+  extra=$(awk -v u="$name" '$1 == u { for (i = 2; i <= NF; i++) print $i }' <<<"$listed")
+  others=$(awk -v u="$name" '$1 != u && index($1, u "_") == 1 {
+    print "^shk_" $1 "(_[a-z0-9_]+)?\\.sv$"
+    for (i = 2; i <= NF; i++) print "^" $i "$"
+  }' <<<"$listed")
+  grep -vE '^\s*(#|//|$)' rtl/shk.f |
+    grep -E "^shk_${name}(_[a-z0-9_]+)?\.sv$|$(printf '^%s$|' $extra)^$" |
+    { if [ -n "$others" ]; then grep -vE "$(paste -sd'|' <<<"$others")"; else cat; fi; } |
+    sed 's|^|rtl/|' || true
+}
+files=$(for name in ${units//,/ }; do unit_files "$name"; done | sort -u)
 if [ -z "$files" ]; then
-  echo "mutants_draw: no file of unit '$unit' in rtl/shk.f" >&2
+  echo "mutants_draw: no file of unit '$units' in rtl/shk.f" >&2
   exit 1
 fi
-if [ -f "$table" ] && grep -qE "^   \"M[0-9]+\", \"$unit\"," "$table"; then
+# A unit is drawn once, and a later feature draws again only from the lines it added.
+if [ -z "$since" ] && [ -f "$table" ] && grep -qE "^   \"M[0-9]+\", \"$unit\"," "$table"; then
   echo "mutants_draw: unit '$unit' already has rows in doc/mutants.rst; draws only add rows once" >&2
   exit 1
 fi
 if [ -z "$test_name" ]; then
   test_name=$(cat dv/tests/*.list 2>/dev/null | grep -oE "^${unit}[A-Za-z0-9_]*" | head -n 1 || true)
   test_name=${test_name:-none}
+fi
+
+# CHANGED LINES
+# With --since, a feature that changes released units draws only from the lines
+# that it added since REV, as FILE:LINE in the working tree.
+changed=
+if [ -n "$since" ]; then
+  git rev-parse --verify -q "$since^{commit}" >/dev/null || { echo "mutants_draw: no revision $since" >&2; exit 1; }
+  changed=$(git diff -U0 "$since" -- $files | awk '
+    /^\+\+\+ / { file = substr($2, 3) }
+    /^@@ / { split($3, range, ","); line = substr(range[1], 2); count = (range[2] == "") ? 1 : range[2]
+             for (i = 0; i < count; i++) print file ":" line + i }')
+  if [ -z "$changed" ]; then
+    echo "mutants_draw: no line of '$units' changed since $since" >&2
+    exit 1
+  fi
 fi
 
 # CANDIDATES
@@ -152,7 +183,8 @@ fi
 # Half of the lines come from control logic and half from the datapath, and a
 # class that runs short is made up from the other.
 draw_lines() {
-  awk -F'\t' -v kind="$1" '$1 == kind { print $2 ":" $3 }' <<<"$candidates" | sort -u | shuf
+  awk -F'\t' -v kind="$1" '$1 == kind { print $2 ":" $3 }' <<<"$candidates" | sort -u |
+    { if [ -n "$changed" ]; then grep -xF -f <(echo "$changed"); else cat; fi; } | shuf || true
 }
 control_lines=$(draw_lines control)
 data_lines=$(draw_lines data)
