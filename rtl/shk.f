@@ -28,6 +28,7 @@ shk_rep.sv
 shk_ist_fifo.sv
 shk_ist_fetch.sv
 shk_ist_write.sv
+shk_ist_diag.sv
 shk_ist.sv
 shk_regs.sv
 shk_lbist.sv

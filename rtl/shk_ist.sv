@@ -67,7 +67,23 @@ module shk_ist
   output logic o_busy,
   output logic o_done,
   output logic [IST_ERROR_W-1:0] o_error,
-  output logic o_done_set  // the run ended, one cycle
+  output logic o_done_set,  // the run ended, one cycle
+
+  // fail entries
+  input  fbm_entry_t i_diag_entry,
+  input  logic i_diag_valid,
+  output logic o_diag_ready,
+  output logic o_diag_pending,
+
+  // diagnosis buffer
+  input  logic i_diag_enable,
+  input  logic [AXI_ADDR_W-1:FBM_BASE_LSB] i_diag_base,
+  input  logic [FBM_SIZE_W-1:0] i_diag_size,
+  input  logic i_diag_clear,  // one cycle
+  output logic o_diag_written,  // one cycle
+  output logic [1:0] o_diag_dropped,  // entries dropped in the cycle
+  output logic o_diag_overflow,  // one cycle
+  output logic o_diag_error  // one cycle
 );
 
   localparam int unsigned WORD_ADDR_W = AXI_ADDR_W - 2;
@@ -181,6 +197,15 @@ module shk_ist
   logic record_push;
   logic [AXI_DATA_W-1:0] record_word;
   logic recording;
+  logic result_awvalid;
+  logic result_awready;
+  logic [AXI_ADDR_W-1:0] result_awaddr;
+  logic [7:0] result_awlen;
+  logic result_wvalid;
+  logic result_wready;
+  logic [AXI_DATA_W-1:0] result_wdata;
+  logic result_wlast;
+  logic result_bvalid;
 
   shk_ist_write #(
     .DEPTH(WRITE_DEPTH)
@@ -195,22 +220,66 @@ module shk_ist
     .i_flush(~recording),
     .o_idle(write_idle),
     .o_error(write_error),
-    .o_axi_awvalid(o_axi_awvalid),
-    .i_axi_awready(i_axi_awready),
+    .o_axi_awvalid(result_awvalid),
+    .i_axi_awready(result_awready),
     .o_axi_awid(o_axi_awid),
-    .o_axi_awaddr(o_axi_awaddr),
-    .o_axi_awlen(o_axi_awlen),
+    .o_axi_awaddr(result_awaddr),
+    .o_axi_awlen(result_awlen),
     .o_axi_awsize(o_axi_awsize),
     .o_axi_awburst(o_axi_awburst),
     .o_axi_awcache(o_axi_awcache),
     .o_axi_awprot(o_axi_awprot),
+    .o_axi_wvalid(result_wvalid),
+    .i_axi_wready(result_wready),
+    .o_axi_wdata(result_wdata),
+    .o_axi_wstrb(o_axi_wstrb),
+    .o_axi_wlast(result_wlast),
+    .i_axi_bvalid(result_bvalid),
+    .o_axi_bready(o_axi_bready),
+    .i_axi_bresp(i_axi_bresp)
+  );
+
+  // DIAGNOSIS WRITER
+  // Entries share the write channel with the result block and go on whether or not a sequence
+  // runs, so a diagnosis write error never ends a run.
+  shk_ist_diag #(
+    .ENTRY_BEATS(FBM_ENTRY_W / AXI_DATA_W),
+    .SIZE_W(FBM_SIZE_W)
+  ) u_diag (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .i_entry(i_diag_entry),
+    .i_valid(i_diag_valid),
+    .o_ready(o_diag_ready),
+    .o_pending(o_diag_pending),
+    .i_enable(i_diag_enable),
+    .i_lock(i_lock),
+    .i_base(i_diag_base),
+    .i_size(i_diag_size),
+    .i_clear(i_diag_clear),
+    .o_written(o_diag_written),
+    .o_dropped(o_diag_dropped),
+    .o_overflow(o_diag_overflow),
+    .o_error(o_diag_error),
+    .i_result_awvalid(result_awvalid),
+    .o_result_awready(result_awready),
+    .i_result_awaddr(result_awaddr),
+    .i_result_awlen(result_awlen),
+    .i_result_wvalid(result_wvalid),
+    .o_result_wready(result_wready),
+    .i_result_wdata(result_wdata),
+    .i_result_wlast(result_wlast),
+    .o_result_bvalid(result_bvalid),
+    .o_axi_awvalid(o_axi_awvalid),
+    .i_axi_awready(i_axi_awready),
+    .o_axi_awaddr(o_axi_awaddr),
+    .o_axi_awlen(o_axi_awlen),
     .o_axi_wvalid(o_axi_wvalid),
     .i_axi_wready(i_axi_wready),
     .o_axi_wdata(o_axi_wdata),
-    .o_axi_wstrb(o_axi_wstrb),
     .o_axi_wlast(o_axi_wlast),
     .i_axi_bvalid(i_axi_bvalid),
-    .o_axi_bready(o_axi_bready),
+    .i_axi_bready(o_axi_bready),
     .i_axi_bresp(i_axi_bresp)
   );
 
@@ -622,7 +691,7 @@ module shk_ist
     o_scan.capture |-> drain_r == '0);
 
   a_idle_when_not_busy : assert property (@(posedge clk) disable iff (!i_rst_n)
-    !o_busy |-> !o_axi_arvalid && !o_axi_awvalid && !o_axi_wvalid && fetch_idle && write_idle);
+    !o_busy |-> !o_axi_arvalid && !result_awvalid && !result_wvalid && fetch_idle && write_idle);
 
   a_done_set_single : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_done_set |=> !o_done_set && o_done && !o_busy);

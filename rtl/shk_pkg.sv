@@ -300,6 +300,24 @@ package shk_pkg;
     IST_REFUSED = 8'd6
   } ist_error_e;
 
+  // FAIL-BITMAP UPLOAD
+  localparam int unsigned FBM_ENTRY_W = 128;
+  localparam int unsigned FBM_SIZE_W = 16;
+  localparam int unsigned FBM_BASE_LSB = 4;  // entries are 16-byte aligned in the buffer
+  localparam logic [11:0] FBM_SYNC = 12'h5A3;
+
+  typedef struct packed {
+    logic [MEM_DATA_W-1:0] fail;  // read data XOR expected data
+    logic [25:0] reserved;
+    logic [COL_W-1:0] column;
+    logic [ROW_W-1:0] row;
+    logic [2:0] operation;
+    logic [3:0] element;
+    logic [SLOT_W-1:0] slot;
+    logic [1:0] ctrl;
+    logic [11:0] sync;
+  } fbm_entry_t;
+
   // MEMORY TABLE
   typedef struct packed {
     logic [3:0] row_bits;

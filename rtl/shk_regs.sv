@@ -6,7 +6,8 @@ module shk_regs
   parameter bit BIRA_EN = 1'b1,
   parameter bit COMPARE_EN = 1'b1,
   parameter bit LBIST_EN = 1'b1,
-  parameter bit AUTH_EN = 1'b1
+  parameter bit AUTH_EN = 1'b1,
+  parameter bit FBM_EN = 1'b1
 ) (
   input  logic clk,
   input  logic i_rst_n,
@@ -73,7 +74,19 @@ module shk_regs
 
   // test-access lock
   input  auth_status_t i_auth_status,
-  output logic o_auth_relock  // one cycle
+  output logic o_auth_relock,  // one cycle
+
+  // diagnosis writer
+  output logic o_fbm_enable,
+  output logic [AXI_ADDR_W-1:FBM_BASE_LSB] o_fbm_base,
+  output logic [FBM_SIZE_W-1:0] o_fbm_size,
+  output logic o_fbm_clear,  // a new buffer, one cycle
+  input  logic i_fbm_written,
+  input  logic [1:0] i_fbm_dropped,
+  input  logic i_fbm_overflow,
+  input  logic i_fbm_error,
+  input  logic i_fbm_busy,
+  input  logic i_fbm_empty
 );
 
   // REGISTER MAP
@@ -92,6 +105,12 @@ module shk_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_LBIST_STATUS = 12'h044;
   localparam logic [APB_ADDR_W-1:0] ADDR_AUTH_STATUS = 12'h048;
   localparam logic [APB_ADDR_W-1:0] ADDR_AUTH_CTRL = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FBM_CTRL = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FBM_BASE = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FBM_SIZE = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FBM_WRITTEN = 12'h05C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FBM_DROPPED = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FBM_STATUS = 12'h064;
   localparam logic [APB_ADDR_W-1:0] ADDR_REPAIR_STATUS = 12'h080;  // + 4m
   localparam logic [APB_ADDR_W-1:0] ADDR_FAILLOG = 12'h100;  // head + 8c, pop + 8c + 4
 
@@ -117,7 +136,8 @@ module shk_regs
   typedef struct packed {
     logic [15:0] reserved_16;
     logic [LATENCY_W-1:0] latency;
-    logic [2:0] reserved_5;
+    logic [1:0] reserved_6;
+    logic fbm_en;
     logic auth_en;
     logic lbist_en;
     logic compare_en;
@@ -193,6 +213,19 @@ module shk_regs
     logic [30:0] reserved_1;
     logic relock;
   } auth_ctrl_reg_t;
+
+  typedef struct packed {
+    logic [30:0] reserved_1;
+    logic enable;
+  } fbm_ctrl_reg_t;
+
+  typedef struct packed {
+    logic [27:0] reserved_4;
+    logic empty;
+    logic busy;
+    logic error;
+    logic overflow;
+  } fbm_status_reg_t;
 
   typedef struct packed {
     logic [27:0] reserved_4;
@@ -374,12 +407,79 @@ module shk_regs
   assign o_auth_relock = relock_r;
   assign o_irq = |(irq_status_r & irq_enable_r);
 
+  // DIAGNOSIS WRITER
+  // A new buffer starts only while the writer is idle, so no response of the old buffer is
+  // counted in the new one. Base and size change only while the writer is disabled and idle,
+  // which keeps the address of a burst in flight stable.
+  logic fbm_enable_r;
+  logic [AXI_ADDR_W-1:FBM_BASE_LSB] fbm_base_r;
+  logic [FBM_SIZE_W-1:0] fbm_size_r;
+  logic [FBM_SIZE_W-1:0] fbm_written_r;
+  logic [FBM_SIZE_W-1:0] fbm_dropped_r;
+  logic fbm_overflow_r;
+  logic fbm_error_r;
+
+  fbm_ctrl_reg_t fbm_ctrl_write;
+  logic fbm_write_ctrl;
+  logic fbm_idle;
+  logic fbm_new_buffer;
+  logic [FBM_SIZE_W:0] fbm_dropped_sum;
+
+  assign fbm_ctrl_write = fbm_ctrl_reg_t'(i_apb_pwdata);
+  assign fbm_write_ctrl = FBM_EN & write & (i_apb_paddr == ADDR_FBM_CTRL);
+  assign fbm_idle = ~fbm_enable_r & ~i_fbm_busy;
+  assign fbm_new_buffer = fbm_write_ctrl & fbm_ctrl_write.enable & fbm_idle;
+  assign fbm_dropped_sum = {1'b0, fbm_dropped_r} + (FBM_SIZE_W + 1)'(i_fbm_dropped);
+
+  always_ff @(posedge clk) begin
+    if (!i_rst_n) begin
+      fbm_enable_r <= 1'b0;
+      fbm_base_r <= '0;
+      fbm_size_r <= '0;
+      fbm_written_r <= '0;
+      fbm_dropped_r <= '0;
+      fbm_overflow_r <= 1'b0;
+      fbm_error_r <= 1'b0;
+    end else begin
+      if (i_fbm_error || (fbm_write_ctrl && !fbm_ctrl_write.enable)) begin
+        fbm_enable_r <= 1'b0;
+      end else if (fbm_new_buffer) begin
+        fbm_enable_r <= 1'b1;
+      end
+
+      if (FBM_EN && write && i_apb_paddr == ADDR_FBM_BASE && fbm_idle) begin
+        fbm_base_r <= i_apb_pwdata[AXI_ADDR_W-1:FBM_BASE_LSB];
+      end
+      if (FBM_EN && write && i_apb_paddr == ADDR_FBM_SIZE && fbm_idle) begin
+        fbm_size_r <= i_apb_pwdata[FBM_SIZE_W-1:0];
+      end
+
+      if (fbm_new_buffer) begin
+        fbm_written_r <= '0;
+        fbm_dropped_r <= '0;
+        fbm_overflow_r <= 1'b0;
+        fbm_error_r <= 1'b0;
+      end else begin
+        fbm_written_r <= fbm_written_r + FBM_SIZE_W'(i_fbm_written);
+        fbm_dropped_r <= fbm_dropped_sum[FBM_SIZE_W] ? '1 : fbm_dropped_sum[FBM_SIZE_W-1:0];
+        fbm_overflow_r <= fbm_overflow_r | i_fbm_overflow;
+        fbm_error_r <= fbm_error_r | i_fbm_error;
+      end
+    end
+  end
+
+  assign o_fbm_enable = fbm_enable_r;
+  assign o_fbm_base = fbm_base_r;
+  assign o_fbm_size = fbm_size_r;
+  assign o_fbm_clear = fbm_new_buffer;
+
   // READ VALUES
   build_reg_t build;
   fuse_status_reg_t fuse_status;
   node_status_reg_t node_status;
   lbist_status_reg_t lbist_status;
   auth_status_reg_t auth_status;
+  fbm_status_reg_t fbm_status;
   // The arrays are padded to whole index ranges so that no read falls off the end.
   bist_status_reg_t [CTRL_SLOTS-1:0] bist_status;
   repair_status_reg_t [MEM_SLOTS-1:0] repair_status;
@@ -391,6 +491,7 @@ module shk_regs
       compare_en: COMPARE_EN,
       lbist_en: LBIST_EN,
       auth_en: AUTH_EN,
+      fbm_en: FBM_EN,
       latency: i_latency,
       default: '0
   };
@@ -424,6 +525,14 @@ module shk_regs
   } : '0;
 
   assign auth_status = AUTH_EN ? '{status: i_auth_status, default: '0} : '0;
+
+  assign fbm_status = '{
+      overflow: fbm_overflow_r,
+      error: fbm_error_r,
+      busy: i_fbm_busy,
+      empty: i_fbm_empty,
+      default: '0
+  };
 
   for (genvar c = 0; c < NUM_CTRLS; c++) begin : g_ctrl_words
     assign bist_status[c] = '{
@@ -485,6 +594,12 @@ module shk_regs
         ADDR_LBIST_STATUS: read_data = lbist_status;
         ADDR_AUTH_STATUS: read_data = auth_status;
         ADDR_AUTH_CTRL: read_data = '0;
+        ADDR_FBM_CTRL: read_data = FBM_EN ? fbm_ctrl_reg_t'{enable: fbm_enable_r, default: '0} : '0;
+        ADDR_FBM_BASE: read_data = FBM_EN ? {fbm_base_r, FBM_BASE_LSB'(0)} : '0;
+        ADDR_FBM_SIZE: read_data = FBM_EN ? APB_DATA_W'(fbm_size_r) : '0;
+        ADDR_FBM_WRITTEN: read_data = FBM_EN ? APB_DATA_W'(fbm_written_r) : '0;
+        ADDR_FBM_DROPPED: read_data = FBM_EN ? APB_DATA_W'(fbm_dropped_r) : '0;
+        ADDR_FBM_STATUS: read_data = FBM_EN ? fbm_status : '0;
         default: mapped = 1'b0;
       endcase
     end
@@ -496,7 +611,8 @@ module shk_regs
 
   logic unused_inputs;
   assign unused_inputs = ^{i_apb_pstrb, i_apb_pprot, ctrl_write.reserved_2, fuse_write.reserved_2,
-                           auth_write.reserved_1, i_lbist_status.loads};
+                           auth_write.reserved_1, i_lbist_status.loads,
+                           fbm_ctrl_write.reserved_1};
 
   // ASSERTIONS
   a_access_after_setup : assert property (@(posedge clk) disable iff (!i_rst_n)
@@ -541,6 +657,9 @@ module shk_regs
 
   a_lock_held : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_ist_lock |=> o_ist_lock);
+
+  a_fbm_clear_idle : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_fbm_clear |-> !i_fbm_busy && !o_fbm_enable);
 
   a_irq_set_wins : assert property (@(posedge clk) disable iff (!i_rst_n)
     (irq_set != '0) |=> ((irq_status_r & $past(irq_set)) == $past(irq_set)));

@@ -7,6 +7,7 @@ module shk_top
   parameter bit COMPARE_EN = 1'b1,
   parameter bit LBIST_EN = 1'b1,
   parameter bit AUTH_EN = 1'b1,
+  parameter bit FBM_EN = 1'b1,
   parameter int unsigned PIPE_STAGES = 0,
   parameter int unsigned FIFO_DEPTH = 8,
   parameter logic [31:0] IDCODE = IDCODE_DEFAULT,
@@ -226,6 +227,21 @@ module shk_top
   logic ist_done;
   logic [IST_ERROR_W-1:0] ist_error;
   logic ist_done_set;
+
+  // DIAGNOSIS WRITER WIRING
+  fbm_entry_t diag_entry;
+  logic diag_valid;
+  logic diag_ready;
+  logic diag_pending;
+  logic fbm_empty;
+  logic fbm_enable;
+  logic [AXI_ADDR_W-1:FBM_BASE_LSB] fbm_base;
+  logic [FBM_SIZE_W-1:0] fbm_size;
+  logic fbm_clear;
+  logic fbm_written;
+  logic [1:0] fbm_dropped;
+  logic fbm_overflow;
+  logic fbm_error;
 
   // TAP
   shk_tap #(
@@ -611,6 +627,14 @@ module shk_top
   assign seg_lock[SEG_CHAIN-1:0] = '0;
   assign seg_lock[SEG_CHAIN] = chain_lock;
 
+  // FAIL-BITMAP UNIT
+  logic unused_diag;
+
+  assign diag_entry = '0;
+  assign diag_valid = 1'b0;
+  assign fbm_empty = 1'b1;
+  assign unused_diag = diag_ready;
+
   // IN-SYSTEM SEQUENCER
   if (IST_EN) begin : g_ist
     shk_ist u_ist (
@@ -667,7 +691,19 @@ module shk_top
       .o_busy(ist_busy),
       .o_done(ist_done),
       .o_error(ist_error),
-      .o_done_set(ist_done_set)
+      .o_done_set(ist_done_set),
+      .i_diag_entry(diag_entry),
+      .i_diag_valid(diag_valid),
+      .o_diag_ready(diag_ready),
+      .o_diag_pending(diag_pending),
+      .i_diag_enable(fbm_enable),
+      .i_diag_base(fbm_base),
+      .i_diag_size(fbm_size),
+      .i_diag_clear(fbm_clear),
+      .o_diag_written(fbm_written),
+      .o_diag_dropped(fbm_dropped),
+      .o_diag_overflow(fbm_overflow),
+      .o_diag_error(fbm_error)
     );
   end else begin : g_no_ist
     // The register block answers a start itself in this build.
@@ -676,7 +712,15 @@ module shk_top
     assign unused_ist = ^{i_axi_arready, i_axi_rvalid, i_axi_rid, i_axi_rdata, i_axi_rresp,
                           i_axi_rlast, i_axi_awready, i_axi_wready, i_axi_bvalid, i_axi_bid,
                           i_axi_bresp, ist_scan_tdo, ist_start, ist_lock, ist_prog_addr,
-                          ist_result_addr};
+                          ist_result_addr, diag_entry, fbm_enable, fbm_base, fbm_size,
+                          fbm_clear};
+    // Every memory-target entry is taken at once and counted as dropped.
+    assign diag_ready = 1'b1;
+    assign diag_pending = 1'b0;
+    assign fbm_written = 1'b0;
+    assign fbm_dropped = 2'(diag_valid);
+    assign fbm_overflow = 1'b0;
+    assign fbm_error = 1'b0;
     assign ist_scan = '0;
     assign ist_owner = 1'b0;
     assign ist_bus = '0;
@@ -714,7 +758,8 @@ module shk_top
     .BIRA_EN(BIRA_EN),
     .COMPARE_EN(COMPARE_EN),
     .LBIST_EN(LBIST_EN),
-    .AUTH_EN(AUTH_EN)
+    .AUTH_EN(AUTH_EN),
+    .FBM_EN(FBM_EN)
   ) u_regs (
     .clk(clk),
     .i_rst_n(i_rst_n),
@@ -761,7 +806,17 @@ module shk_top
     .i_lbist_status(lbist_status),
     .i_lbist_done_set(lbist_done_set),
     .i_auth_status(auth_status),
-    .o_auth_relock(auth_relock)
+    .o_auth_relock(auth_relock),
+    .o_fbm_enable(fbm_enable),
+    .o_fbm_base(fbm_base),
+    .o_fbm_size(fbm_size),
+    .o_fbm_clear(fbm_clear),
+    .i_fbm_written(fbm_written),
+    .i_fbm_dropped(fbm_dropped),
+    .i_fbm_overflow(fbm_overflow),
+    .i_fbm_error(fbm_error),
+    .i_fbm_busy(diag_pending),
+    .i_fbm_empty(fbm_empty)
   );
 
 endmodule
