@@ -9,6 +9,7 @@ module shk_tb
     parameter bit COMPARE_EN = 1'b1,
     parameter bit LBIST_EN = 1'b1,
     parameter bit AUTH_EN = 1'b1,
+    parameter bit FBM_EN = 1'b1,
     parameter int unsigned PIPE_STAGES = 0,
     parameter int unsigned FIFO_DEPTH = 8
 );
@@ -138,6 +139,7 @@ module shk_tb
       .COMPARE_EN(COMPARE_EN),
       .LBIST_EN(LBIST_EN),
       .AUTH_EN(AUTH_EN),
+      .FBM_EN(FBM_EN),
       .PIPE_STAGES(PIPE_STAGES),
       .FIFO_DEPTH(FIFO_DEPTH),
       .MEM_TABLE(TABLE)
