@@ -56,6 +56,19 @@ Parameters and build options
    * - ``AUTH_EN``
      - 1
      - 0 removes the test-access lock. The TAP is then always open.
+   * - ``FBM_EN``
+     - 1
+     - 0 removes the fail-bitmap upload. Failing reads then give fault
+       records only, and its two slots stay in the setup network and never
+       open.
+   * - ``SCHED_EN``
+     - 1
+     - 0 removes the power-budgeted scheduler. Every start then runs at
+       once, and its two slots stay in the setup network and never open.
+   * - ``BUS_SEGMENTS``
+     - 2
+     - Bus segments, 1 or 2. 1 builds the single bus of release 1.1 (see
+       Bus segments).
    * - ``IDCODE``
      - ``32'h1535_0001``
      - The TAP's IDCODE value. The integrator sets the manufacturer field.
@@ -65,7 +78,7 @@ Parameters and build options
 
 ``IST_EN``, ``BIRA_EN`` and ``COMPARE_EN`` read back in the global segment,
 and every option reads back in the ``BUILD`` register. Each combination of
-the five options is a supported build.
+the eight options is a supported build.
 
 Memory table
 ~~~~~~~~~~~~
@@ -255,6 +268,26 @@ Test bus
      - out
      - 1
      - The returned word is valid.
+   * - ``i_tbus1_data``
+     - in
+     - 16
+     - Bus word from the tester for segment 1 (pin pair 1).
+   * - ``i_tbus1_valid``
+     - in
+     - 1
+     - The word on pin pair 1 is valid.
+   * - ``o_tbus1_data``
+     - out
+     - 16
+     - Word returned by segment 1.
+   * - ``o_tbus1_valid``
+     - out
+     - 1
+     - The word returned by segment 1 is valid.
+
+The first four ports are pin pair 0 and the last four pin pair 1. Pin pair 1
+is used in parallel mode only (see Bus segments). An integration that ties its
+inputs to 0 and leaves its outputs open can use serial mode only.
 
 Cores
 ~~~~~
@@ -612,10 +645,12 @@ by its segment while the SIB is open. Positions count from TDO. After Capture-DR
 the first bit out of TDO is position 0, and after ``L`` shifts the first bit
 shifted in sits at position 0. A field of a segment has its LSB nearest TDO.
 
-With every SIB closed the path is 83 bits, one per slot, in the order below.
-Release 1.0 had 80 slots. Slots 80 to 82 were appended for the logic BIST, in
-every build, so a program written for release 1.0 must add three bits for
-their SIBs at the TDI end of every scan.
+With every SIB closed the path is 88 bits, one per slot, in the order below.
+Release 1.0 had 80 slots. Slots 80 to 82 were appended for the logic BIST in
+release 1.1, and slots 83 to 87 for the fail-bitmap upload, the scheduler and
+the bus segments in release 1.2, in every build. This is an interface change:
+a program written for release 1.1 must add five bits for the new SIBs at the
+TDI end of every scan, and one written for release 1.0 eight bits.
 
 .. list-table:: Slots, from TDO
    :header-rows: 1
@@ -668,11 +703,26 @@ their SIBs at the TDI end of every scan.
    * - 82
      - logic BIST signatures
      - 256
+   * - 83
+     - fail-bitmap configuration
+     - 20
+   * - 84
+     - fail-bitmap status
+     - 33
+   * - 85
+     - scheduler configuration
+     - 138
+   * - 86
+     - scheduler status
+     - 22
+   * - 87
+     - bus segment configuration
+     - 33
 
 For example, with only slot 1 open the path is 129 bits: position 0 is the
 global SIB, position 1 is slot 1's SIB, positions 2 to 47 are node 0's
-configuration (bit 0 at position 2), and positions 48 to 128 are the SIBs of
-slots 2 to 82.
+configuration (bit 0 at position 2), and positions 48 to 133 are the SIBs of
+slots 2 to 87.
 
 Locks
 ~~~~~
@@ -695,7 +745,9 @@ registers then hold the fuse content.
 
 The logic BIST signature SIB (slot 82) is locked while a logic BIST run is
 busy and in the Update-DR cycle of a logic BIST start command. With
-``LBIST_EN`` = 0 the SIBs of slots 80 to 82 are always locked.
+``LBIST_EN`` = 0 the SIBs of slots 80 to 82 are always locked, with
+``FBM_EN`` = 0 those of slots 83 and 84, with ``SCHED_EN`` = 0 those of
+slots 85 and 86, and with ``BUS_SEGMENTS`` = 1 that of slot 87.
 
 Global segment
 ~~~~~~~~~~~~~~
@@ -722,7 +774,7 @@ Global segment
    * - 31:24
      - ``latency``
      - read-only
-     - Pin-to-pin latency of the bus in cycles
+     - Latency of pin pair 0 in cycles (see Bus path and Bus segments)
    * - 32
      - ``ist_en``
      - read-only
@@ -919,7 +971,8 @@ Controller status segment
 
 A start while busy is ignored. A start is refused while the repair-chain SIB
 is open, while the loader owns the chain, or while the controller's
-``analysis_busy`` is 1.
+``analysis_busy`` is 1. With the scheduler on, an accepted start is first
+checked against the budget (see Power-budgeted scheduler).
 
 Fault FIFO configuration segment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1137,12 +1190,17 @@ Test bus and stream format
 Bus path
 ~~~~~~~~
 
-The input register takes the word on the pins at the end of each cycle while
-the pin-bus enable is 1, and the sequencer's word otherwise (a gap when the
-sequencer is not playing). The word then passes node 0 to node 7, with
+This section describes serial mode, the only mode of a build with
+``BUS_SEGMENTS`` = 1 and the mode after ``i_rst_n`` in every build. Parallel
+mode is described under Bus segments.
+
+The input register takes the word on pin pair 0 at the end of each cycle
+while the pin-bus enable is 1, and the sequencer's lane 0 word otherwise (a
+gap when the sequencer is not playing). The word then passes node 0 to node 7, with
 ``PIPE_STAGES`` registers between consecutive nodes, and the return register
-drives ``o_tbus_data`` and ``o_tbus_valid``. A selected node delays the bus by
-``NODE_LATENCY`` = 5 cycles, and a deselected node by 1. The pin-to-pin
+drives ``o_tbus_data`` and ``o_tbus_valid``. While fail entries go to the
+pins, the return register carries them instead (see Fail-bitmap upload). A
+selected node delays the bus by ``NODE_LATENCY`` = 5 cycles, and a deselected node by 1. The pin-to-pin
 latency is
 
 ``latency = 2 + 5 * (selected nodes) + (8 - selected nodes) + 7 * PIPE_STAGES``
@@ -1338,6 +1396,140 @@ no padding, and the overhead per pattern is the 6-word mask slice and one
 control word. The efficiency is ``12P / (12P + 7)``, at least 95 % for
 ``P >= 12``.
 
+The split six-core test runs the same cores in parallel mode, cores 0 to 2 on
+segment 0 and cores 4 to 6 on segment 1. Each segment has ``W = 6``,
+``Wm = 6`` and a mask slice every pattern, with its three nodes at ``O = 0``,
+32 and 64. The efficiency of each segment is ``6P / (6P + 7)``, at least 95 %
+for ``P >= 23``, and the test runs ``P = 24``: 144 of 151 words (95.4 %). A
+pattern then takes 151 cycles against 295 in serial mode. The targets are at
+least 95 % on each segment, at most 8 words of overhead per pattern, and at
+most 55 % of the serial mode's cycles for the whole set, from the pins and
+from the sequencer.
+
+Bus segments
+------------
+
+With ``BUS_SEGMENTS`` = 2 the bus is split into two segments of four nodes.
+Segment 0 is nodes 0 to 3 and segment 1 nodes 4 to 7. Each segment has its own
+input register and return register. The bus runs in one of two modes, set by
+the ``parallel`` bit of slot 87:
+
+- **Serial mode** (``parallel`` 0, after ``i_rst_n``). Node 4 takes the output
+  of node 3 through the usual ``PIPE_STAGES`` registers, and pin pair 0
+  returns the output of node 7. Every stream, the latency and the timing are
+  those of the Bus path section. Pin pair 1's inputs are ignored and its
+  outputs are 0.
+- **Parallel mode** (``parallel`` 1). Segment ``s`` takes pin pair ``s``
+  while the pin-bus enable is 1, or the sequencer's lane ``s`` otherwise (a
+  gap when that lane is not playing), and returns on pin pair ``s``. No word
+  passes from node 3 to node 4. Nodes 0 to 3 count with the geometry of the
+  global segment, and nodes 4 to 7 with segment 1's geometry from slot 87.
+
+Each segment is a bus of its own in parallel mode. Everything in Test bus and
+stream format applies to it with its own pins, geometry and latency, and the
+two pattern sets may differ in geometry, length and timing.
+
+Configuration segment
+~~~~~~~~~~~~~~~~~~~~~
+
+Slot 87 is a configuration segment, shifted in place like the global segment.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0
+     - ``parallel``
+     - 0
+     - 1 parallel mode, 0 serial mode
+   * - 4:1
+     - ``words``
+     - 0
+     - ``W - 1`` of segment 1
+   * - 8:5
+     - ``mask_words``
+     - 0
+     - ``Wm - 1`` of segment 1
+   * - 24:9
+     - ``slices``
+     - 0
+     - ``P - 1`` of segment 1
+   * - 32:25
+     - ``latency``
+     - read-only
+     - Latency of pin pair 1 in cycles, 0 in serial mode
+
+The segment must be written only while every node is idle, no PLAY runs and
+no valid word is on its way through the bus. The new mode and geometry apply
+to the words that enter the input registers after the Update-DR of that
+write. Segment 1's geometry has no effect in serial mode.
+
+Latency
+~~~~~~~
+
+A selected node delays its segment by ``NODE_LATENCY`` = 5 cycles and a
+deselected node by 1, as on the single bus. In parallel mode a word on pin
+pair ``s`` in cycle ``t`` appears on the outputs of pin pair ``s`` in cycle
+``t + latency_s``, whether valid or not, with
+
+``latency_s = 2 + 5 * sel_s + (4 - sel_s) + 3 * PIPE_STAGES``
+
+where ``sel_s`` is the number of selected nodes of segment ``s``. Node
+``4s + j`` sees the word in cycle ``t + 1 + j * PIPE_STAGES`` plus the
+latencies of the nodes of segment ``s`` before it. The global segment's
+``latency`` field gives ``latency_0`` and slot 87's ``latency`` field gives
+``latency_1``. In serial mode the global field gives the latency of the whole
+bus and slot 87's field reads 0. ``BUILD`` reports the same two values. Both
+follow the current node enables and mode.
+
+Draining in parallel mode follows the Draining section for each segment on
+its own. A node of segment ``s`` has applied the last slices of its stream
+once ``END`` has left the return register of segment ``s``, ``latency_s``
+cycles after it entered the segment's input register.
+
+Capture response limit
+~~~~~~~~~~~~~~~~~~~~~~
+
+The response limit of the Capture handshake section holds in both modes and
+follows from each node's own stream. When every pattern starts with a mask
+slice, ``S = P`` and the stream has no gaps, the first shift of the next
+pattern comes in cycle ``c + Wm + 3 + q``, with ``q = (O + 2C - 1) / 16`` the
+word of the node's last field bit, so the limit is ``d <= Wm + q``. On the
+split six-core stream (see Bus efficiency) the three nodes of each segment
+get ``d <= 7``, 9 and 11, the limits of nodes 0 to 2 on the released six-core
+stream. The split stream pads its mask slices to 6 words for this reason.
+With 3-word mask slices the first node's limit would be 4, below the
+released clock controllers' response.
+
+Sequencer lanes
+~~~~~~~~~~~~~~~
+
+The sequencer drives two lanes of bus words, lane 0 to segment 0's input
+register and lane 1 to segment 1's. In serial mode only lane 0 is used, and it
+feeds the whole bus. The PLAY command's lane field (see Commands) selects
+lane 0, lane 1 or both. A PLAY on both lanes reads one 32-bit payload word a
+cycle, which needs the read rate given under Commands.
+
+Build with one segment
+~~~~~~~~~~~~~~~~~~~~~~
+
+With ``BUS_SEGMENTS`` = 1 the bus is always in serial mode. The ports of pin
+pair 1 exist, its inputs are ignored and its outputs are 0. The SIB of slot 87
+captures 0 and never opens, ``BUILD.segments`` and ``BUILD.latency1`` read 0,
+and a PLAY with a lane field other than lane 0 is an unknown command.
+
+Resets
+~~~~~~
+
+``i_rst_n`` sets serial mode and clears segment 1's geometry, both input
+registers and both return registers, so pin pair 1's outputs are 0 in the
+first cycle after reset. ``i_trst_n`` and Test-Logic-Reset clear the pin-bus
+enable, so both input registers take the sequencer's lanes, and leave the mode
+and segment 1's geometry as they are.
+
 Memory test
 -----------
 
@@ -1369,7 +1561,7 @@ System port and ready
 ~~~~~~~~~~~~~~~~~~~~~
 
 ``o_mem_ready`` is low while the memory is under test (its collar is enabled
-and its controller is busy), while the fuse load runs, while the chain SIB is
+and its controller is busy, but not during the scheduler's start check), while the fuse load runs, while the chain SIB is
 open, while the loader owns the chain, and during ``i_rst_n``. In a cycle in
 which ``o_mem_ready`` is high, the macro inputs follow ``i_sys_ce``,
 ``i_sys_we``, ``i_sys_addr`` and ``i_sys_wdata`` combinationally. In a cycle in
@@ -1418,9 +1610,10 @@ and it is inverted for ``r1`` and ``w1``. A write writes the expected data.
 A run without failures takes at most ``10 N + 64`` cycles per group for March
 C-, counted from the cycle of the first to the cycle of the last macro access
 of the group, both included. ``busy`` falls only after every record of the
-run is in the FIFO. Each
+run is in the FIFO and, for a diagnosed controller, every entry of the run has
+left (see Fail-bitmap upload). Each
 operation reaches each memory exactly once and in algorithm order, whatever
-pauses the fault FIFO causes.
+pauses the fault FIFO or a diagnosed controller's entry register causes.
 
 Fault records
 ~~~~~~~~~~~~~
@@ -1718,8 +1911,8 @@ Commands
      - ``ceil(n / 32)`` words
    * - ``2``
      - PLAY
-     - bits 23:0 ``m`` (1 or more)
-     - ``ceil(m / 2)`` words
+     - bits 25:24 lane, bits 23:0 ``m`` (1 or more)
+     - ``ceil(m / 2)`` words, ``m`` with both lanes
    * - ``3``
      - WAIT
      - bits 27:0 cycles
@@ -1734,11 +1927,30 @@ Commands
   ``i % 32`` of payload word ``i / 32``, and bit 0 is shifted in first. With
   the record bit set, the bits shifted out are appended to the result block in
   the same packing, starting a new word.
-- **PLAY** puts ``m`` bus words on the bus: word ``2k`` is bits 15:0 of payload
-  word ``k``, and word ``2k + 1`` its bits 31:16. Words go out one per cycle
-  when available, with gaps otherwise.
+- **PLAY** puts bus words on the lanes given by its lane field (see Bus
+  segments). Bits 27:26 are ignored.
+
+  - Lane 0 (``0``) or lane 1 (``1``): ``m`` words on that lane. Word ``2k``
+    is bits 15:0 of payload word ``k``, and word ``2k + 1`` its bits 31:16.
+    Words go out one per cycle when available, with gaps otherwise. The other
+    lane has gaps.
+  - Both lanes (``2``): ``m`` words on each lane. Payload word ``k`` gives
+    word ``k`` of lane 0 in its bits 15:0 and word ``k`` of lane 1 in its bits
+    31:16, in the same cycle. Payload words go out one per cycle when
+    available, with a gap on both lanes otherwise. A program pads the shorter
+    of two pattern sets with words that an idle node ignores (any word but
+    ``START``) after its ``END``, or plays the rest of the longer one with a
+    single-lane PLAY.
+
+  Lane 0 is the encoding of release 1.1. Lane 1 and both lanes are allowed in
+  parallel mode only. In serial mode, and with ``BUS_SEGMENTS`` = 1, they are
+  unknown commands, and lane field ``3`` is an unknown command in every mode.
+  An unknown PLAY puts no word on either lane.
 - A SCAN after a PLAY starts only after the last PLAY word has left the return
-  register, ``latency`` cycles after it entered the input register.
+  register, ``latency`` cycles after it entered the input register. In
+  parallel mode it waits until the last word of each lane has left its
+  segment's return register, so after a PLAY on both lanes the longer of
+  ``latency_0`` and ``latency_1`` decides.
 - **WAIT** of ``c`` cycles lasts ``c + 1`` cycles, its own included (0 allowed).
 - **WAIT_DONE** waits until every selected controller is not busy, has
   ``done`` set and has ``analysis_busy`` 0, and, with bit 27 set, the logic
@@ -1747,18 +1959,24 @@ Commands
   in none of them. A mask of 0 in bits 27:24 ends the wait at once. The
   longest logic BIST run is far longer than the largest timeout, so a program
   puts WAITs before the WAIT_DONE of a long run.
-- An opcode from 5 to 15, a SCAN with ``n`` = 0 and a PLAY with ``m`` = 0 are
-  unknown commands.
+- An opcode from 5 to 15, a SCAN with ``n`` = 0, a PLAY with ``m`` = 0 and a
+  PLAY whose lane field the mode does not allow are unknown commands.
 
 The sequencer owns the setup network from the start of a run to its end,
 unless the TAP owns it. Ownership changes close every SIB, so a run starts
 from the closed network, and SIBs that it opened close when it ends. During a
-PLAY the pin-bus enable is 0, so the input register takes the sequencer's
+PLAY the pin-bus enable is 0, so the input registers take the sequencer's
 words.
 
-Reads use INCR bursts of 4-byte beats, at most 16 beats, never crossing a
-4 KB boundary, with up to two bursts outstanding and ID 0. With read latency
-up to 16 cycles the sequencer keeps PLAY at one word per cycle. Writes use
+Reads use INCR bursts of 4-byte beats that never cross a 32-byte boundary, so
+a burst has at most 8 beats and never crosses a 4 KB boundary. At most four
+read bursts are outstanding, each from the cycle in which its address is
+first valid to the cycle in which its last beat is taken, and every burst has
+ID 0. Release 1.1 used bursts of up to 16 beats with two outstanding, which
+cannot keep up with a PLAY on both lanes. With read latency up to 16 cycles
+(from the address handshake to the first beat) and no backpressure on the
+read channels, the sequencer reads one beat a cycle. A PLAY then has no gap
+after its first word, on either lane. Writes use
 INCR bursts with all strobes set and ID 0, and every write response is
 checked. Every burst has ``size`` 2 (4 bytes), ``burst`` INCR, ``cache``
 ``4'b0010`` and ``prot`` ``3'b000``.
@@ -1950,7 +2168,8 @@ between each pair of loads. Let the start command act at Update-DR in cycle
 - From cycle ``u + 1``, ``busy`` is 1 and the unit owns the core ports of the
   selected cores. Its outputs are low in that cycle.
 - Load ``k`` (k = 1 to ``N + 1``) shifts in cycles ``s_k`` to ``s_k + L - 1``,
-  with ``s_1 = u + 2``. In these cycles ``o_core_scan_en`` and
+  with ``s_1 = u + 2`` (later with the scheduler on, see Power-budgeted
+  scheduler). In these cycles ``o_core_scan_en`` and
   ``o_core_shift_en`` are high on every selected core. Let ``e_k = s_k + L``,
   the first cycle after the load.
 - After load ``k`` (k up to ``N``) comes the capture. From cycle ``e_k``,
@@ -1997,8 +2216,9 @@ A start while ``busy`` is 1 is ignored. A start is refused when ``cores`` is
 0, when ``seed`` is 0, or when any selected core's node has ``enable`` 1, has
 ``busy`` 1, or drives ``o_core_scan_en``, ``o_core_shift_en`` or
 ``o_core_capture_req`` high in the cycle of the start. The last case covers a
-node whose pattern set ended with an unacknowledged capture. A refused start
-sets ``refused`` and changes nothing else. An accepted start clears ``done``,
+node whose pattern set ended with an unacknowledged capture. With the
+scheduler on, a start is also refused when the run weighs more than the
+budget. A refused start sets ``refused`` and changes nothing else. An accepted start clears ``done``,
 ``refused``, ``overrun``, ``loads`` and every MISR.
 
 Core ports
@@ -2032,7 +2252,7 @@ Build without the logic BIST
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 With ``LBIST_EN`` = 0 slots 80 to 82 remain in the path as SIBs that capture 0
-and never open, so the closed path has 83 bits in every build. Every core
+and never open, so the closed path is the same in every build. Every core
 belongs to its node and ``LBIST_STATUS`` reads 0. A WAIT_DONE that selects
 the logic BIST never finds it done, so it ends with error 4.
 
@@ -2206,6 +2426,527 @@ With ``AUTH_EN`` = 0 the TAP is always open, AUTH acts as BYPASS,
 ``o_auth_nonce_req`` is 0, ``AUTH_STATUS`` reads 0 and ``AUTH_CTRL`` writes
 are ignored.
 
+Fail-bitmap upload
+------------------
+
+The fault records give the repair view of a failing read, which is not enough
+for failure analysis. In diagnosis mode every failing read of a diagnosed
+controller also becomes a 128-bit fail entry that leaves the block, either on
+the test-bus pins or through the sequencer's write channel into a buffer in
+system memory. The tester or software rebuilds each memory's bitmap from the
+entries. The records still go to the FIFO and the engine, so one run gives
+both the repair and the bitmap. The unit is configured and read through
+slots 83 and 84 of the setup network, and the memory target through APB.
+
+Fail entry
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 11:0
+     - ``sync``
+     - ``12'h5A3``
+   * - 13:12
+     - ``controller``
+     - Controller ``c``
+   * - 16:14
+     - ``slot``
+     - Memory slot ``j``, so the memory is ``8c + j``
+   * - 20:17
+     - ``element``
+     - March element of the failing read (0 to 15)
+   * - 23:21
+     - ``operation``
+     - Index of the failing read within its element (0 to 5)
+   * - 34:24
+     - ``row``
+     - Row of the read's address, also when a spare row serves it
+   * - 37:35
+     - ``column``
+     - Column of the read's address, its low ``log2(column mux)`` bits
+   * - 63:38
+     - 0
+     -
+   * - 127:64
+     - ``bits``
+     - Read data XOR expected data, bit ``b`` for I/O ``b``, 0 above the
+       memory's width
+
+The same packing goes to both targets. On the pins, word ``k`` (k = 0 to 7)
+of an entry is bits ``16k+15:16k``, word 0 first, so word 0 carries the sync
+field, the controller and the low two bits of the slot. In memory, beat ``k``
+(k = 0 to 3) of an entry's burst is bits ``32k+31:32k``.
+
+Entries
+~~~~~~~
+
+A read that yields a fault record (see Fault records) yields exactly one entry
+when its controller's ``diagnose`` bit is set in the cycle in which the
+controller moves the record into its FIFO. The entry has the record's slot and
+row. A read repeated by a hold is one read and gives one entry. The element,
+operation and column are those of the read that failed, at read latency 1 and
+2, whatever operations were issued between that read and the move into the
+FIFO.
+
+The entries of one memory leave in the order of its failing reads. Entries of
+different memories of a controller, and of different controllers, may
+interleave. With no limit reached and no entry dropped by the writer, every
+failing read of a diagnosed controller gives exactly one entry on the target.
+
+Configuration segment
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Description
+   * - 2:0
+     - ``diagnose``
+     - 0
+     - Bit ``c`` set: controller ``c`` is diagnosed.
+   * - 3
+     - ``target``
+     - 0
+     - 0 the pins, 1 the memory buffer
+   * - 19:4
+     - ``limit``
+     - 0
+     - Entries per diagnosis run, 0 for no limit
+
+A write of this segment (Update-DR with it in the path) starts a new diagnosis
+run. It clears ``uploaded``, ``dropped`` and the count of entries against the
+limit. The segment must be written only while every diagnosed controller is
+idle and ``empty`` is 1, before and after the write.
+
+Status segment
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - ``empty``
+     - No entry is in the unit: none is on its way from a controller, waiting
+       in an entry register or being sent.
+   * - 16:1
+     - ``uploaded``
+     - Entries that have left the unit in this diagnosis run, saturating at
+       65,535. An entry counts when its last word is on the pins, or when the
+       writer takes it, whether it writes or drops it.
+   * - 32:17
+     - ``dropped``
+     - Failing reads of diagnosed controllers past the limit in this
+       diagnosis run, saturating at 65,535.
+
+The segment has no command bits. After a run with neither count saturated,
+``uploaded + dropped`` is the number of failing reads of the diagnosed
+controllers.
+
+Limit
+~~~~~
+
+With ``limit`` 0 every failing read of a diagnosed controller gives an entry.
+Otherwise the first ``limit`` failing reads of the diagnosed controllers in the
+diagnosis run give entries, counted over the three controllers together, and
+every later one only increments ``dropped``. A read past the limit never waits
+for an entry register. When several controllers move failing reads into their
+FIFOs in one cycle and fewer entries remain below the limit than there are
+reads, the lower controller numbers get them. The count runs on across Marches
+until the configuration is written, so a tester that wants a limit per March
+writes the configuration before each start.
+
+Upload
+~~~~~~
+
+The unit has one entry register per controller. A diagnosed controller moves a
+failing read into its FIFO only when the FIFO has room and, for a read below
+the limit, its own entry register is free or is emptied in time. The other
+controllers do not affect this. One serializer takes the entries of the three
+registers in round-robin order, one whole entry at a time, to the target that
+``target`` selects, and an entry register is free again once its entry has
+left.
+
+**Pins** (``target`` 0). While ``diagnose`` is not 0, the return register
+carries the entries instead of the returned stream. ``o_tbus_valid`` is 1
+exactly in the eight consecutive cycles of each entry's words and 0 otherwise,
+with ``o_tbus_data`` 0. Entries follow each other with or without gaps
+between them, never inside one. The nodes keep receiving their input, so a
+pattern set may run at the same time, but nothing of the returned stream
+reaches the pins. The pins take no backpressure and nothing is dropped. An
+entry takes eight cycles, so one controller uploads one entry every 8 cycles,
+and with three controllers uploading each gets one out every 24 cycles. The
+tester counts valid words in groups of eight from the first valid word after
+the configuration write and checks each word 0 for the sync field. The
+returned words are unspecified while the configuration segment shifts and in
+the two cycles after its Update-DR.
+
+**Memory** (``target`` 1). The returned stream reaches the pins as usual. The
+diagnosis writer in the sequencer takes each entry and writes it into the
+buffer that APB gives (see Diagnosis writer).
+
+Diagnosis writer
+~~~~~~~~~~~~~~~~
+
+The writer takes an entry from the unit whenever it has no write of its own in
+flight, so at most one entry is in flight. It writes the entry when
+``FBM_CTRL.enable`` is 1, ``IST_CTRL.lock`` is 0 and ``FBM_WRITTEN`` is below
+``FBM_SIZE``. Otherwise it drops it at once. A written entry goes to
+``FBM_BASE + 16 * FBM_WRITTEN`` as one burst of four beats (``len`` 3), with
+all strobes set, ID 0, ``size`` 2, ``burst`` INCR, ``cache`` ``4'b0010`` and
+``prot`` ``3'b000``. The base is 16-byte aligned, so no burst crosses a 4 KB
+boundary, while the buffer itself may. ``FBM_WRITTEN`` counts the entry when
+its OKAY response arrives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Written with an OKAY response
+     - ``FBM_WRITTEN`` increments.
+   * - Taken with ``FBM_WRITTEN`` equal to ``FBM_SIZE`` (buffer full), enable 1
+       and lock 0
+     - Dropped. ``FBM_DROPPED`` increments and ``overflow`` is set.
+   * - Taken with enable 0 or lock 1
+     - Dropped. ``FBM_DROPPED`` increments.
+   * - Written with an error response (SLVERR or DECERR)
+     - Dropped. ``FBM_DROPPED`` increments, ``error`` is set and enable
+       clears, so every later entry is dropped.
+
+A write of ``FBM_CTRL`` with bit 0 set clears ``FBM_WRITTEN``,
+``FBM_DROPPED``, ``overflow`` and ``error``, so the next entry goes to the
+base. ``FBM_DROPPED`` saturates at 65,535. A size of 0 drops every entry with
+``overflow``. ``FBM_STATUS.busy`` is 1 from the cycle after the writer takes an
+entry that it writes until the cycle in which its response arrives.
+``FBM_STATUS.empty`` is the unit's ``empty``. Every entry that the writer takes
+counts once, in ``FBM_WRITTEN`` or ``FBM_DROPPED``. Software writes
+``FBM_BASE`` and ``FBM_SIZE`` only while enable and ``busy`` are 0.
+
+The writer and the result block share the write channels burst by burst. A
+burst's address and its four data beats go out before the other's next burst,
+and when both wait they take turns, so an entry waits for at most one result
+burst. Responses return in order, and each goes to the burst it answers. An
+error response to an entry's burst does not end the sequence, and one to a
+result burst ends the run with error 2 and does not affect the writer.
+
+The writer works whether or not a sequence runs. A start, the end of a run,
+an abort, a TAP preemption and a WAIT_DONE timeout do not affect it. With
+``IST_EN`` = 0 there is no writer. Every memory-target entry is then dropped
+at once and counted in ``FBM_DROPPED``, ``FBM_CTRL.enable`` reads 0,
+``FBM_WRITTEN`` stays 0 and a write of ``FBM_CTRL`` with bit 0 set still
+clears ``FBM_DROPPED``.
+
+End of a diagnosed run
+~~~~~~~~~~~~~~~~~~~~~~
+
+A diagnosed controller's ``busy`` falls only after every entry of its run has
+left the unit on the pins, or has been taken by the writer and, if written,
+has its write response. Reads past the limit do not delay it. ``done``,
+``bist_done`` and WAIT_DONE therefore need no new rule, and a program that
+reads the buffer after WAIT_DONE finds every entry of the run.
+
+Holds and run time
+~~~~~~~~~~~~~~~~~~
+
+A failing read that waits for its entry register pauses the March as a full
+FIFO does, and the pause never changes the sequence of accesses. On the pins a
+failing read that the FIFO could take waits at most 23 cycles for its entry
+register. With the memory target it waits until the writer has taken at most
+three more entries, each after one burst and its response, and at most one
+result burst before each. A diagnosed March therefore never holds without
+bound while the write channel answers.
+
+The ``10 N + 64`` bound applies to a run without failures. A diagnosed run
+with failing reads takes longer, about 8 cycles more per entry on the pins
+with one controller uploading and 24 with three, and a WAIT_DONE timeout
+must allow for the upload.
+
+Resets
+~~~~~~
+
+``i_rst_n`` clears the configuration, the counts, every entry register and the
+serializer, and the writer's registers. An entry that was being sent is cut
+off. ``i_trst_n``, Test-Logic-Reset and a change of master of the setup
+network do not affect the unit or the writer.
+
+Build without the fail-bitmap upload
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``FBM_EN`` = 0 slots 83 and 84 remain in the path as SIBs that capture 0
+and never open. Failing reads give fault records only, the return register
+always carries the returned stream, and ``BUILD.fbm_en`` reads 0. The
+writer's registers remain, no entry reaches them and ``FBM_STATUS.empty``
+reads 1.
+
+Power-budgeted scheduler
+------------------------
+
+The supply grid limits how many memories and cores can be under test at once.
+With the scheduler on, each March group and each logic BIST run starts only
+when its weight fits in a budget, and the grid never carries more than the
+budget allows. The scheduler has four requesters: controllers 0, 1 and 2 and
+the logic BIST. In every mask below, bits 0 to 2 are the controllers and bit 3
+is the logic BIST. It is configured and read through slots 85 and 86 of the
+setup network, and ``SCHED_STATUS`` shows the status fields to software.
+
+Configuration segment
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Description
+   * - 4m+3:4m
+     - ``collar_weight[m]``
+     - 0
+     - Weight of collar ``m`` (m = 0 to 23, so controller ``m / 8``, slot
+       ``m % 8``)
+   * - 96+4n+3:96+4n
+     - ``core_weight[n]``
+     - 0
+     - Weight of core ``n`` (n = 0 to 7) in a logic BIST run
+   * - 136:128
+     - ``budget``
+     - 0
+     - The largest running total allowed
+   * - 137
+     - ``enable``
+     - 0
+     - 1 schedules every request against the budget. 0 grants every request
+       at once.
+
+Status segment
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - ``cancel``
+     - Command. A 1 at Update-DR cancels a logic BIST run that waits (below).
+   * - 9:1
+     - ``total``
+     - The running total, the sum of the granted weights not yet released.
+   * - 13:10
+     - ``waiting``
+     - Requesters with a request not yet granted.
+   * - 17:14
+     - ``running``
+     - Requesters holding a grant, not yet released.
+   * - 21:18
+     - ``refused``
+     - Requesters whose last start was refused for its weight.
+
+Weights
+~~~~~~~
+
+A weight is 0 to 15 in any unit the integrator chooses. The weight of a March
+group is the sum of the weights of the controller's collars that have
+``enable`` 1 and that group number. The weight of a logic BIST run is the sum
+of the weights of the cores in ``cores``. Either sum is 0 to 120, and a weight
+of 0 always fits. The scheduler reads the weights, the budget and the enable
+when it uses them, because the configuration is written only while nothing
+waits or runs.
+
+Start check
+~~~~~~~~~~~
+
+With ``enable`` 1, a start is refused when the March group or the logic BIST
+run that it would make weighs more than the budget. A refused start sets
+``refused`` in the unit's status and its bit in the scheduler's ``refused``
+mask, and changes nothing else. A run therefore never stops part-way for the
+budget. With ``enable`` 0 no start is checked and starts behave as in release
+1.1.
+
+A controller checks one group number a cycle. Let its start command act at
+Update-DR in cycle ``u``, with the controller idle and the start not refused
+for the release 1.1 reasons (see Controller status segment), which are
+checked in cycle ``u`` as before. Then:
+
+- In cycles ``u + 1`` to ``u + 8`` the controller checks groups 0 to 7, group
+  ``g`` in cycle ``u + 1 + g``. Groups without an enabled collar weigh 0.
+  During these cycles ``busy`` reads 1, ``done`` and ``refused`` read 0, and a
+  further start is ignored. The memories stay ready for the system,
+  ``analysis_busy`` stays 0 and no analysis test starts.
+- If any group weighs more than the budget, the start is refused at the end
+  of cycle ``u + 8``. From cycle ``u + 9`` ``busy`` is 0, ``refused`` is 1 and
+  ``done``, ``fail`` and ``group`` hold their values from before the command.
+  ``bist_done`` is not set.
+- Otherwise the start is accepted at the end of cycle ``u + 8``, and the run
+  goes on exactly as a release 1.1 run whose start acted in cycle ``u + 8``,
+  except that each group waits for its grant.
+
+Because ``busy`` is 1 from cycle ``u + 1``, WAIT_DONE cannot pass during the
+check. The logic BIST is checked in the cycle of its start, with the other
+refusal reasons (see Start and refusal), so a refused logic BIST start
+behaves exactly as in release 1.1.
+
+The ``refused`` mask bit of a controller clears when a start command acts on
+the idle controller and is set when the start is refused for weight at the end
+of its check. The logic BIST's bit takes the result of the weight check at
+every start that is not ignored, so it is 1 after a start whose run weighs more
+than the budget, whatever other reason also refused it. A start that is
+ignored, and a cancel, leave the mask as it is.
+
+Requests and grants
+~~~~~~~~~~~~~~~~~~~
+
+A controller requests a grant before each group, and the logic BIST requests
+one for its run. Each requester has at most one request or grant at a time.
+
+- A controller makes its first request two cycles after its start is
+  accepted (cycle ``u + 10`` with ``enable`` 1, ``u + 2`` with ``enable`` 0),
+  and the request for each later group in the cycle after the last macro
+  access of the group before. Let ``G`` be the cycle of the grant. The group's
+  first macro access is in cycle ``G + 2``, or later if the fault FIFO pauses
+  the controller.
+- The logic BIST requests after an accepted start, in cycle ``u + 10`` with
+  ``enable`` 1 and in cycle ``u + 1`` with ``enable`` 0, ``u`` being the
+  cycle of its start. A controller started by the same Update-DR makes its
+  first request in the same cycle. From cycle ``u + 1`` until its grant the
+  logic BIST is busy, owns its cores and holds their control outputs low.
+  Load 1 starts in cycle ``s_1 = G + 1``, and the run-time formula of the
+  logic BIST gains ``G - u - 1`` cycles.
+
+With ``enable`` 1, a request made in cycle ``t`` waits from cycle ``t + 1``
+(its ``waiting`` bit reads 1). Waiting requests are kept in the order in
+which they were made, and requests made in one cycle in the order controller
+0, 1, 2, logic BIST. In each cycle only the first waiting request can be
+granted, and it is granted when ``total + weight <= budget`` with the
+``total`` of that cycle. So at most one request is granted a cycle, the first
+grant comes in cycle ``t + 1`` at the earliest, and a waiting request that does
+not fit holds back every request behind it, whatever their weights.
+
+With ``enable`` 0, every request is granted in the cycle in which it is made,
+several in one cycle if need be. Every cycle count of release 1.1 then holds,
+for March runs and for logic BIST runs alike.
+
+A grant stores the request's weight for its requester. The requester's
+``running`` bit reads 1 from cycle ``G + 1`` until the release, and ``total``
+is the sum of the stored weights of the running requesters. This holds for
+both values of ``enable``.
+
+Release
+~~~~~~~
+
+A controller releases the weight of a group when the group's last macro
+access is issued. For a last access in cycle ``x``, the ``running`` bit and
+``total`` drop in cycle ``x + 2``. The logic BIST releases the weight of a run
+when the run ends, and the ``running`` bit and ``total`` drop in the cycle in
+which its ``busy`` falls, whether the run completed or ended with overrun. A
+grant in the cycle before the drop still sees the higher total. Each grant is
+released exactly once, and the total never depends on configuration written
+after the grant.
+
+Timing with a budget that never binds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``enable`` 1 and a budget at least the sum of every weight in use, the
+first waiting request is granted in every cycle. A request made in cycle
+``t`` is then granted in cycle ``t + 1 + a``, where ``a`` is the number of
+requests ahead of it that are still waiting in cycle ``t + 1``. One Update-DR
+that starts the three controllers and the logic BIST gives four requests in
+cycle ``u + 10``, granted in cycles ``u + 11`` to ``u + 14``, and no grant
+comes more than four cycles after its request. The wait lies between groups,
+so the ``10 N + 64`` bound of a March C- group still holds.
+
+.. list-table:: Cycles after a start at Update-DR in cycle ``u``, nothing failing
+   :header-rows: 1
+
+   * - Event
+     - ``enable`` 0
+     - ``enable`` 1
+   * - Controller ``busy`` rises
+     - ``u + 1``
+     - ``u + 1``
+   * - Controller start accepted or refused for weight (end of cycle)
+     - ``u``
+     - ``u + 8``
+   * - First request of a controller
+     - ``u + 2``
+     - ``u + 10``
+   * - Request of the logic BIST
+     - ``u + 1``
+     - ``u + 10``
+   * - Grant ``G``
+     - the request's cycle
+     - the request's cycle + 1 at the earliest
+   * - First macro access of a group
+     - ``G + 2``
+     - ``G + 2``
+   * - First shift of a logic BIST run
+     - ``G + 1``
+     - ``G + 1``
+
+Cancel
+~~~~~~
+
+A cancel ends a logic BIST run that is busy and not yet granted. It comes from
+the ``cancel`` command bit at Update-DR, or from a write of 1 to
+``SCHED_CTRL.cancel``, which acts in the cycle after the write's access phase.
+A cancel that acts in cycle ``c`` withdraws the request, if one was made, and
+from cycle ``c + 1`` the logic BIST has ``busy`` 0, ``refused`` 1 and
+``done`` 0, every core is back with its node, and ``lbist_done`` is set. The
+overrun bits, ``loads`` and the signatures keep the values that the accepted
+start gave them (all 0). A WAIT_DONE that selects the logic BIST does not pass
+after a cancel.
+
+A cancel in the cycle of the logic BIST's grant has no effect, and neither has
+a cancel while the logic BIST is idle or running. Controllers' requests cannot
+be cancelled.
+
+Progress
+~~~~~~~~
+
+Every weight fits in the budget on its own, because the start check has
+refused the others. The first waiting request is therefore granted at the
+latest in the first cycle in which nothing is running. If every grant is
+released within ``D`` cycles (from ``G`` to the cycle in which its ``running``
+bit drops), a request is granted within ``3 D + 1`` cycles of being made,
+because at most three tests can be granted before it.
+
+A March group releases its weight within a bounded time as long as its fault
+FIFO drains, which the analysis engine always does and which a fail log does
+when it is popped. A logic BIST run ends within its window rule. A log-only
+group whose FIFO is full and never popped holds its weight for ever, and
+requests behind it wait. A waiting logic BIST run can then be cancelled.
+
+Resets and configuration changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``i_rst_n`` clears the configuration, every request, grant and mask, and ends
+every run. ``i_trst_n`` does not affect the scheduler.
+
+Configuration written while any request waits or any requester runs is not
+allowed, and its effect on the scheduler is unspecified. The ``total`` stays
+the sum of the stored weights, so it never goes below 0, and nothing outside
+the scheduler and the waiting requesters is affected.
+
+Build without the scheduler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``SCHED_EN`` = 0 slots 85 and 86 stay in the path as SIBs that capture 0
+and never open. Every request is granted in the cycle in which it is made, no
+start is checked, ``SCHED_STATUS`` reads 0 and ``SCHED_CTRL`` writes are
+ignored.
+
+
 APB registers
 -------------
 
@@ -2226,7 +2967,8 @@ gives this map to software.
      - ``BUILD``
      - RO
      - 0 ``ist_en``, 1 ``bira_en``, 2 ``compare_en``, 3 ``lbist_en``,
-       4 ``auth_en``, 15:8 ``latency``
+       4 ``auth_en``, 5 ``fbm_en``, 6 ``sched_en``, 7 ``segments``,
+       15:8 ``latency``, 23:16 ``latency1``
    * - ``0x004``
      - ``IST_CTRL``
      - RW
@@ -2287,6 +3029,38 @@ gives this map to software.
      - ``AUTH_CTRL``
      - WO
      - 0 ``relock`` (write 1)
+   * - ``0x050``
+     - ``FBM_CTRL``
+     - RW
+     - 0 ``enable`` (diagnosis writer)
+   * - ``0x054``
+     - ``FBM_BASE``
+     - RW
+     - 31:4 buffer base, 3:0 read 0
+   * - ``0x058``
+     - ``FBM_SIZE``
+     - RW
+     - 15:0 buffer size in entries
+   * - ``0x05C``
+     - ``FBM_WRITTEN``
+     - RO
+     - 15:0 entries written
+   * - ``0x060``
+     - ``FBM_DROPPED``
+     - RO
+     - 15:0 entries dropped by the writer, saturating
+   * - ``0x064``
+     - ``FBM_STATUS``
+     - RO
+     - 0 ``overflow``, 1 ``error``, 2 ``busy``, 3 ``empty``
+   * - ``0x068``
+     - ``SCHED_STATUS``
+     - RO
+     - 8:0 ``total``, 19:16 ``waiting``, 23:20 ``running``, 27:24 ``refused``
+   * - ``0x06C``
+     - ``SCHED_CTRL``
+     - WO
+     - 0 ``cancel`` (write 1)
    * - ``0x080 + 4m``
      - ``REPAIR_STATUS[m]``
      - RO
@@ -2300,7 +3074,9 @@ gives this map to software.
      - WO
      - 0 ``pop``, removes the head record if there is one
 
-``bist_done`` is set in the cycle after a controller's ``busy`` and
+``BUILD.segments`` is 1 when ``BUS_SEGMENTS`` is 2. ``BUILD.latency`` and
+``BUILD.latency1`` read the latency fields of the global segment and of slot
+87. ``bist_done`` is set in the cycle after a controller's ``busy`` and
 ``analysis_busy`` are both 0 for the first time after a run, so its results are
 final. ``fuse_done`` is set when the load, Apply or Program ends, refused ones
 included. ``lbist_done`` is set in the cycle in which a logic BIST run ends
@@ -2347,8 +3123,9 @@ Contention
    * - Configuration write while the unit is busy
      - Not allowed. Its effect on that unit is unspecified; nothing else is
        affected.
-   * - Pin-bus enable set while the sequencer plays
-     - The sequence ends with error 5 and the input register takes the pins.
+   * - Pin-bus enable set while the sequencer plays, on one lane or both
+     - The sequence ends with error 5, and from the next cycle the input
+       registers take the pins (both pin pairs in parallel mode).
    * - ``i_trst_n`` during the fuse load
      - No effect on the load. The chain SIB cannot be open then.
    * - March start while the controller's ``analysis_busy`` is 1
@@ -2370,6 +3147,31 @@ Contention
        drives a core control output high, or with ``cores`` or ``seed`` 0
      - Refused, ``refused`` set.
    * - Logic BIST start while a run is busy
+     - Ignored.
+   * - Requests of several requesters made in one cycle, ``enable`` 1
+     - Granted one a cycle, from the next cycle, in the order controller 0,
+       1, 2, logic BIST, each when it fits.
+   * - Release and grant in one cycle
+     - The grant is decided on the total before the release. Both act at the
+       end of the cycle.
+   * - A controller's release of one group and its request for the next in
+       one cycle
+     - Both act. The request waits like any other.
+   * - Cancel in the cycle of the logic BIST's grant
+     - The grant wins. The run goes on and the cancel has no effect.
+   * - Cancel while the logic BIST is idle or running, or from APB and the
+       status segment in one cycle
+     - No effect, or one cancel.
+   * - Start refused for weight while other requests wait
+     - Refused, ``refused`` and the mask bit set. The waiting requests and
+       their order do not change.
+   * - Light request made after a waiting heavy one that does not fit
+     - It waits behind the heavy one, whatever its weight.
+   * - Scheduler configuration written while a request waits or a requester
+       runs
+     - Not allowed. Its effect on the scheduler is unspecified, and the total
+       never goes below 0.
+   * - Controller start while its start check runs
      - Ignored.
    * - Node enabled while the logic BIST owns its core
      - The node's outputs do not reach the core, and its status and returned
@@ -2396,6 +3198,50 @@ Contention
    * - New challenge in the cycle in which a pending nonce is offered
      - That nonce is not taken. The request stays high from the next cycle
        and takes the next nonce offered.
+   * - Failing reads of several diagnosed controllers moved into their FIFOs
+       in the cycle in which the limit is reached
+     - The lower controller numbers get the entries left below the limit.
+       The other reads increment ``dropped`` and give no entry.
+   * - Limit 0
+     - No limit. Every failing read of a diagnosed controller gives an entry.
+   * - Fault FIFO full while a diagnosed controller's entry waits
+     - The failing read waits for both. The March pauses as needed.
+   * - Error response to an entry's burst while result-block bursts share the
+       write channel
+     - ``error`` is set and enable clears. The entry and every later one are
+       dropped. The sequence and its result block go on.
+   * - Error response to a result burst while the writer works
+     - The run ends with error 2. The writer is not affected.
+   * - Fail-bitmap configuration written (target, ``diagnose`` or ``limit``
+       changed) while a diagnosed controller is busy or ``empty`` is 0
+     - Not allowed. The entries and counts of that run are unspecified. Every
+       entry still leaves within its bound, and the March, its records and
+       the engines are not affected.
+   * - ``FBM_CTRL`` written with enable 0 while ``FBM_STATUS.busy`` is 1
+     - The entry in flight completes and counts. Later entries are dropped.
+   * - TAP preemption, end of a sequence or sequencer lock while the writer
+       works
+     - The writer goes on. With the lock set, entries taken from then on are
+       dropped.
+   * - ``i_trst_n`` or Test-Logic-Reset during an upload
+     - No effect. The entry in progress completes.
+   * - Bus segment slot written while a node is busy, a PLAY runs or a valid
+       word is on the bus
+     - Not allowed. The words on the bus, the returned streams and the
+       results of every node are unspecified until each node's configuration
+       is written again. Nothing else is affected.
+   * - PLAY on lane 1 or both lanes in serial mode or with ``BUS_SEGMENTS``
+       = 1, or with lane field 3
+     - Unknown command. The run ends with error 3 and no word of the PLAY
+       reaches either lane.
+   * - Words on pin pair 1 in serial mode, or while the pin-bus enable is 0
+     - Ignored. In serial mode ``o_tbus1_data`` and ``o_tbus1_valid`` stay 0.
+   * - Words on pin pair 0 and pin pair 1 in one cycle in parallel mode
+     - Each segment takes its own word, and neither affects the other.
+   * - Fail-bitmap upload to the pins while segment 1 streams in parallel
+       mode
+     - The entries replace only the words returned on pin pair 0. Segment 1
+       and pin pair 1 are not affected.
 
 Analysis engine unit
 --------------------

@@ -78,7 +78,7 @@ module shk_ist
   // diagnosis buffer
   input  logic i_diag_enable,
   input  logic [AXI_ADDR_W-1:FBM_BASE_LSB] i_diag_base,
-  input  logic [FBM_SIZE_W-1:0] i_diag_size,
+  input  logic [FBM_COUNT_W-1:0] i_diag_size,
   input  logic i_diag_clear,  // one cycle
   output logic o_diag_written,  // one cycle
   output logic [1:0] o_diag_dropped,  // entries dropped in the cycle
@@ -244,7 +244,7 @@ module shk_ist
   // runs, so a diagnosis write error never ends a run.
   shk_ist_diag #(
     .ENTRY_BEATS(FBM_ENTRY_W / AXI_DATA_W),
-    .SIZE_W(FBM_SIZE_W)
+    .SIZE_W(FBM_COUNT_W)
   ) u_diag (
     .clk(clk),
     .i_rst_n(i_rst_n),

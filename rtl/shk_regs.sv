@@ -7,7 +7,8 @@ module shk_regs
   parameter bit COMPARE_EN = 1'b1,
   parameter bit LBIST_EN = 1'b1,
   parameter bit AUTH_EN = 1'b1,
-  parameter bit FBM_EN = 1'b1
+  parameter bit FBM_EN = 1'b1,
+  parameter bit SCHED_EN = 1'b1
 ) (
   input  logic clk,
   input  logic i_rst_n,
@@ -79,7 +80,7 @@ module shk_regs
   // diagnosis writer
   output logic o_fbm_enable,
   output logic [AXI_ADDR_W-1:FBM_BASE_LSB] o_fbm_base,
-  output logic [FBM_SIZE_W-1:0] o_fbm_size,
+  output logic [FBM_COUNT_W-1:0] o_fbm_size,
   output logic o_fbm_clear,  // a new buffer, one cycle
   input  logic i_fbm_written,
   input  logic [1:0] i_fbm_dropped,
@@ -136,7 +137,8 @@ module shk_regs
   typedef struct packed {
     logic [15:0] reserved_16;
     logic [LATENCY_W-1:0] latency;
-    logic [1:0] reserved_6;
+    logic reserved_7;
+    logic sched_en;
     logic fbm_en;
     logic auth_en;
     logic lbist_en;
@@ -413,9 +415,9 @@ module shk_regs
   // which keeps the address of a burst in flight stable.
   logic fbm_enable_r;
   logic [AXI_ADDR_W-1:FBM_BASE_LSB] fbm_base_r;
-  logic [FBM_SIZE_W-1:0] fbm_size_r;
-  logic [FBM_SIZE_W-1:0] fbm_written_r;
-  logic [FBM_SIZE_W-1:0] fbm_dropped_r;
+  logic [FBM_COUNT_W-1:0] fbm_size_r;
+  logic [FBM_COUNT_W-1:0] fbm_written_r;
+  logic [FBM_COUNT_W-1:0] fbm_dropped_r;
   logic fbm_overflow_r;
   logic fbm_error_r;
 
@@ -423,13 +425,13 @@ module shk_regs
   logic fbm_write_ctrl;
   logic fbm_idle;
   logic fbm_new_buffer;
-  logic [FBM_SIZE_W:0] fbm_dropped_sum;
+  logic [FBM_COUNT_W:0] fbm_dropped_sum;
 
   assign fbm_ctrl_write = fbm_ctrl_reg_t'(i_apb_pwdata);
   assign fbm_write_ctrl = FBM_EN & write & (i_apb_paddr == ADDR_FBM_CTRL);
   assign fbm_idle = ~fbm_enable_r & ~i_fbm_busy;
   assign fbm_new_buffer = fbm_write_ctrl & fbm_ctrl_write.enable & fbm_idle;
-  assign fbm_dropped_sum = {1'b0, fbm_dropped_r} + (FBM_SIZE_W + 1)'(i_fbm_dropped);
+  assign fbm_dropped_sum = {1'b0, fbm_dropped_r} + (FBM_COUNT_W + 1)'(i_fbm_dropped);
 
   always_ff @(posedge clk) begin
     if (!i_rst_n) begin
@@ -451,7 +453,7 @@ module shk_regs
         fbm_base_r <= i_apb_pwdata[AXI_ADDR_W-1:FBM_BASE_LSB];
       end
       if (FBM_EN && write && i_apb_paddr == ADDR_FBM_SIZE && fbm_idle) begin
-        fbm_size_r <= i_apb_pwdata[FBM_SIZE_W-1:0];
+        fbm_size_r <= i_apb_pwdata[FBM_COUNT_W-1:0];
       end
 
       if (fbm_new_buffer) begin
@@ -460,8 +462,8 @@ module shk_regs
         fbm_overflow_r <= 1'b0;
         fbm_error_r <= 1'b0;
       end else begin
-        fbm_written_r <= fbm_written_r + FBM_SIZE_W'(i_fbm_written);
-        fbm_dropped_r <= fbm_dropped_sum[FBM_SIZE_W] ? '1 : fbm_dropped_sum[FBM_SIZE_W-1:0];
+        fbm_written_r <= fbm_written_r + FBM_COUNT_W'(i_fbm_written);
+        fbm_dropped_r <= fbm_dropped_sum[FBM_COUNT_W] ? '1 : fbm_dropped_sum[FBM_COUNT_W-1:0];
         fbm_overflow_r <= fbm_overflow_r | i_fbm_overflow;
         fbm_error_r <= fbm_error_r | i_fbm_error;
       end
@@ -492,6 +494,7 @@ module shk_regs
       lbist_en: LBIST_EN,
       auth_en: AUTH_EN,
       fbm_en: FBM_EN,
+      sched_en: SCHED_EN,
       latency: i_latency,
       default: '0
   };

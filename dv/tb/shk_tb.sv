@@ -10,6 +10,7 @@ module shk_tb
     parameter bit LBIST_EN = 1'b1,
     parameter bit AUTH_EN = 1'b1,
     parameter bit FBM_EN = 1'b1,
+    parameter bit SCHED_EN = 1'b1,
     parameter int unsigned PIPE_STAGES = 0,
     parameter int unsigned FIFO_DEPTH = 8
 );
@@ -140,6 +141,7 @@ module shk_tb
       .LBIST_EN(LBIST_EN),
       .AUTH_EN(AUTH_EN),
       .FBM_EN(FBM_EN),
+      .SCHED_EN(SCHED_EN),
       .PIPE_STAGES(PIPE_STAGES),
       .FIFO_DEPTH(FIFO_DEPTH),
       .MEM_TABLE(TABLE)
