@@ -79,9 +79,9 @@ module shk_ist
   input  logic i_diag_enable,
   input  logic [AXI_ADDR_W-1:FBM_BASE_LSB] i_diag_base,
   input  logic [FBM_COUNT_W-1:0] i_diag_size,
-  input  logic i_diag_clear,  // one cycle
-  output logic o_diag_written,  // one cycle
-  output logic [1:0] o_diag_dropped,  // entries dropped in the cycle
+  input  logic [FBM_COUNT_W-1:0] i_diag_written,
+  output logic o_diag_entry_written,  // one cycle
+  output logic o_diag_entry_dropped,  // one cycle
   output logic o_diag_overflow,  // one cycle
   output logic o_diag_error  // one cycle
 );
@@ -244,7 +244,7 @@ module shk_ist
   // runs, so a diagnosis write error never ends a run.
   shk_ist_diag #(
     .ENTRY_BEATS(FBM_ENTRY_W / AXI_DATA_W),
-    .SIZE_W(FBM_COUNT_W)
+    .ENTRY_COUNT_W(FBM_COUNT_W)
   ) u_diag (
     .clk(clk),
     .i_rst_n(i_rst_n),
@@ -256,9 +256,9 @@ module shk_ist
     .i_lock(i_lock),
     .i_base(i_diag_base),
     .i_size(i_diag_size),
-    .i_clear(i_diag_clear),
-    .o_written(o_diag_written),
-    .o_dropped(o_diag_dropped),
+    .i_written(i_diag_written),
+    .o_written(o_diag_entry_written),
+    .o_dropped(o_diag_entry_dropped),
     .o_overflow(o_diag_overflow),
     .o_error(o_diag_error),
     .i_result_awvalid(result_awvalid),

@@ -3,7 +3,7 @@ module shk_ist_diag
   import shk_pkg::*;
 #(
   parameter  int unsigned ENTRY_BEATS = 4,
-  parameter  int unsigned SIZE_W = 16,
+  parameter  int unsigned ENTRY_COUNT_W = 16,
   localparam int unsigned BASE_W = AXI_ADDR_W - $clog2(ENTRY_BEATS * AXI_DATA_W / 8)
 ) (
   input  logic clk,
@@ -13,16 +13,16 @@ module shk_ist_diag
   input  logic [ENTRY_BEATS-1:0][AXI_DATA_W-1:0] i_entry,
   input  logic i_valid,
   output logic o_ready,
-  output logic o_pending,  // an entry started and its response not yet in
+  output logic o_pending,  // an entry being written or waiting for its response
 
   // buffer and counts
   input  logic i_enable,
   input  logic i_lock,
   input  logic [BASE_W-1:0] i_base,
-  input  logic [SIZE_W-1:0] i_size,
-  input  logic i_clear,  // a new buffer, one cycle
+  input  logic [ENTRY_COUNT_W-1:0] i_size,
+  input  logic [ENTRY_COUNT_W-1:0] i_written,
   output logic o_written,  // one cycle
-  output logic [1:0] o_dropped,  // entries dropped in this cycle
+  output logic o_dropped,  // one cycle
   output logic o_overflow,  // one cycle
   output logic o_error,  // one cycle
 
@@ -53,8 +53,7 @@ module shk_ist_diag
 
   localparam int unsigned BEAT_W = $clog2(ENTRY_BEATS);
   localparam int unsigned ENTRY_OFFSET_W = AXI_ADDR_W - BASE_W;
-  localparam int unsigned MAX_RESPONSES = 2;  // entry bursts issued and not yet answered
-  localparam int unsigned QUEUE_DEPTH = 8;  // covers both writers' outstanding bursts
+  localparam int unsigned QUEUE_DEPTH = 4;  // three result bursts and one entry burst
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
   // CHANNEL ARBITER
@@ -142,27 +141,26 @@ module shk_ist_diag
   end
 
   // ENTRY BURSTS
-  // An entry stays on the input until its last beat is sent, so the writer keeps no copy. It is
-  // taken in the cycle after its burst leaves, or at once when it is dropped.
-  logic active_r;
+  // The decision to write or drop an entry is made only while no entry write is in flight, so
+  // it sees the written count and the enable that the last response left. A written entry stays
+  // on the input until its last beat is sent, so the writer keeps no copy, and is taken in the
+  // cycle after. A dropped entry is taken at once.
+  logic active_r;  // the entry on the input is being written
+  logic answer_wait_r;  // an entry burst has its address sent and no response yet
   logic [BEAT_W-1:0] beat_r;
-  logic [SIZE_W-1:0] issued_r;  // entries sent to the buffer
-  logic [1:0] responses_r;
-  logic failed_r;
+  logic in_flight;
   logic full;
   logic drop;
   logic start;
   logic take;
-  logic error_response;
   logic diag_aw_done;
   logic diag_w_done;
 
-  assign full = (issued_r >= i_size);
-  assign drop = ~i_enable | i_lock | failed_r | full;
-  assign error_response = diag_b & i_axi_bresp[1];
-  assign start = i_valid & ~active_r & ~drop & ~error_response
-      & (32'(responses_r) < MAX_RESPONSES);
-  assign o_ready = active_r ? (~diag_awvalid_r & ~diag_wvalid_r) : drop;
+  assign in_flight = active_r | answer_wait_r;
+  assign full = (i_written >= i_size);
+  assign drop = ~i_enable | i_lock | full;
+  assign start = i_valid & ~in_flight & ~drop;
+  assign o_ready = active_r ? (~diag_awvalid_r & ~diag_wvalid_r) : (~answer_wait_r & drop);
   assign take = i_valid & o_ready;
   assign diag_aw_done = aw_done & owner_diag;
   assign diag_w_done = o_axi_wvalid & i_axi_wready & owner_diag;
@@ -170,17 +168,21 @@ module shk_ist_diag
   always_ff @(posedge clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
+      answer_wait_r <= 1'b0;
       diag_awvalid_r <= 1'b0;
       diag_wvalid_r <= 1'b0;
       beat_r <= '0;
-      issued_r <= '0;
-      responses_r <= '0;
-      failed_r <= 1'b0;
     end else begin
       if (start) begin
         active_r <= 1'b1;
       end else if (take) begin
         active_r <= 1'b0;
+      end
+
+      if (diag_aw_done) begin
+        answer_wait_r <= 1'b1;
+      end else if (diag_b) begin
+        answer_wait_r <= 1'b0;
       end
 
       if (start) begin
@@ -196,27 +198,13 @@ module shk_ist_diag
         diag_wvalid_r <= (32'(beat_r) != ENTRY_BEATS - 1);
         beat_r <= beat_r + 1'b1;
       end
-
-      if (i_clear) begin
-        issued_r <= '0;
-      end else if (take && active_r) begin
-        issued_r <= issued_r + 1'b1;
-      end
-
-      responses_r <= responses_r + 2'(diag_aw_done) - 2'(diag_b);
-
-      if (i_clear) begin
-        failed_r <= 1'b0;
-      end else if (error_response) begin
-        failed_r <= 1'b1;
-      end
     end
   end
 
   // PORT
   logic [AXI_ADDR_W-1:0] entry_addr;
 
-  assign entry_addr = {i_base + BASE_W'(issued_r), ENTRY_OFFSET_W'(0)};
+  assign entry_addr = {i_base + BASE_W'(i_written), ENTRY_OFFSET_W'(0)};
 
   assign o_axi_awaddr = owner_diag ? entry_addr : i_result_awaddr;
   assign o_axi_awlen = owner_diag ? 8'(ENTRY_BEATS - 1) : i_result_awlen;
@@ -224,18 +212,14 @@ module shk_ist_diag
   assign o_axi_wlast = owner_diag ? (32'(beat_r) == ENTRY_BEATS - 1) : i_result_wlast;
 
   // COUNTS
-  // A response that follows an error response counts its entry as dropped, as does the failed
-  // entry, so written and dropped together always count the entries taken.
-  assign o_pending = active_r | (responses_r != '0);
   logic drop_taken;
-  logic drop_answered;
 
   assign drop_taken = take & ~active_r;
-  assign drop_answered = diag_b & (failed_r | i_axi_bresp[1]);
-  assign o_written = diag_b & ~failed_r & ~i_axi_bresp[1];
-  assign o_dropped = 2'(drop_taken) + 2'(drop_answered);
-  assign o_overflow = drop_taken & full & i_enable & ~i_lock & ~failed_r;
-  assign o_error = error_response;
+  assign o_pending = in_flight;
+  assign o_written = diag_b & ~i_axi_bresp[1];
+  assign o_error = diag_b & i_axi_bresp[1];
+  assign o_dropped = drop_taken | o_error;
+  assign o_overflow = drop_taken & full & i_enable & ~i_lock;
 
   logic unused_bits;
   assign unused_bits = ^{i_axi_bresp[0], queue_tail[QUEUE_COUNT_W-1]};
@@ -275,10 +259,13 @@ module shk_ist_diag
   a_b_expected : assert property (@(posedge clk) disable iff (!i_rst_n)
     i_axi_bvalid |-> queue_count_r != '0);
 
-  a_responses_bounded : assert property (@(posedge clk) disable iff (!i_rst_n)
-    32'(responses_r) <= MAX_RESPONSES);
+  a_one_entry_in_flight : assert property (@(posedge clk) disable iff (!i_rst_n)
+    diag_aw_done |-> !answer_wait_r);
 
-  a_clear_when_idle : assert property (@(posedge clk) disable iff (!i_rst_n)
-    i_clear |-> !o_pending);
+  a_answer_after_burst : assert property (@(posedge clk) disable iff (!i_rst_n)
+    diag_b |-> answer_wait_r && !diag_wvalid_r);
+
+  a_written_in_buffer : assert property (@(posedge clk) disable iff (!i_rst_n)
+    start |-> i_written < i_size);
 
 endmodule

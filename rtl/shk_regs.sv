@@ -81,11 +81,11 @@ module shk_regs
   output logic o_fbm_enable,
   output logic [AXI_ADDR_W-1:FBM_BASE_LSB] o_fbm_base,
   output logic [FBM_COUNT_W-1:0] o_fbm_size,
-  output logic o_fbm_clear,  // a new buffer, one cycle
-  input  logic i_fbm_written,
-  input  logic [1:0] i_fbm_dropped,
-  input  logic i_fbm_overflow,
-  input  logic i_fbm_error,
+  output logic [FBM_COUNT_W-1:0] o_fbm_written,
+  input  logic i_fbm_entry_written,  // one cycle
+  input  logic i_fbm_entry_dropped,  // one cycle
+  input  logic i_fbm_overflow,  // one cycle
+  input  logic i_fbm_error,  // one cycle
   input  logic i_fbm_busy,
   input  logic i_fbm_empty
 );
@@ -410,9 +410,8 @@ module shk_regs
   assign o_irq = |(irq_status_r & irq_enable_r);
 
   // DIAGNOSIS WRITER
-  // A new buffer starts only while the writer is idle, so no response of the old buffer is
-  // counted in the new one. Base and size change only while the writer is disabled and idle,
-  // which keeps the address of a burst in flight stable.
+  // A new buffer clears the counts only while no entry is in flight, because the address of the
+  // burst in flight follows the written count. An error response wins over an enable write.
   logic fbm_enable_r;
   logic [AXI_ADDR_W-1:FBM_BASE_LSB] fbm_base_r;
   logic [FBM_COUNT_W-1:0] fbm_size_r;
@@ -423,15 +422,11 @@ module shk_regs
 
   fbm_ctrl_reg_t fbm_ctrl_write;
   logic fbm_write_ctrl;
-  logic fbm_idle;
   logic fbm_new_buffer;
-  logic [FBM_COUNT_W:0] fbm_dropped_sum;
 
   assign fbm_ctrl_write = fbm_ctrl_reg_t'(i_apb_pwdata);
-  assign fbm_write_ctrl = FBM_EN & write & (i_apb_paddr == ADDR_FBM_CTRL);
-  assign fbm_idle = ~fbm_enable_r & ~i_fbm_busy;
-  assign fbm_new_buffer = fbm_write_ctrl & fbm_ctrl_write.enable & fbm_idle;
-  assign fbm_dropped_sum = {1'b0, fbm_dropped_r} + (FBM_COUNT_W + 1)'(i_fbm_dropped);
+  assign fbm_write_ctrl = write & (i_apb_paddr == ADDR_FBM_CTRL);
+  assign fbm_new_buffer = fbm_write_ctrl & fbm_ctrl_write.enable & ~i_fbm_busy;
 
   always_ff @(posedge clk) begin
     if (!i_rst_n) begin
@@ -443,16 +438,16 @@ module shk_regs
       fbm_overflow_r <= 1'b0;
       fbm_error_r <= 1'b0;
     end else begin
-      if (i_fbm_error || (fbm_write_ctrl && !fbm_ctrl_write.enable)) begin
+      if (i_fbm_error) begin
         fbm_enable_r <= 1'b0;
-      end else if (fbm_new_buffer) begin
-        fbm_enable_r <= 1'b1;
+      end else if (fbm_write_ctrl) begin
+        fbm_enable_r <= IST_EN & fbm_ctrl_write.enable;
       end
 
-      if (FBM_EN && write && i_apb_paddr == ADDR_FBM_BASE && fbm_idle) begin
+      if (write && i_apb_paddr == ADDR_FBM_BASE) begin
         fbm_base_r <= i_apb_pwdata[AXI_ADDR_W-1:FBM_BASE_LSB];
       end
-      if (FBM_EN && write && i_apb_paddr == ADDR_FBM_SIZE && fbm_idle) begin
+      if (write && i_apb_paddr == ADDR_FBM_SIZE) begin
         fbm_size_r <= i_apb_pwdata[FBM_COUNT_W-1:0];
       end
 
@@ -462,8 +457,12 @@ module shk_regs
         fbm_overflow_r <= 1'b0;
         fbm_error_r <= 1'b0;
       end else begin
-        fbm_written_r <= fbm_written_r + FBM_COUNT_W'(i_fbm_written);
-        fbm_dropped_r <= fbm_dropped_sum[FBM_COUNT_W] ? '1 : fbm_dropped_sum[FBM_COUNT_W-1:0];
+        if (i_fbm_entry_written) begin
+          fbm_written_r <= fbm_written_r + 1'b1;
+        end
+        if (i_fbm_entry_dropped && fbm_dropped_r != '1) begin
+          fbm_dropped_r <= fbm_dropped_r + 1'b1;
+        end
         fbm_overflow_r <= fbm_overflow_r | i_fbm_overflow;
         fbm_error_r <= fbm_error_r | i_fbm_error;
       end
@@ -473,7 +472,7 @@ module shk_regs
   assign o_fbm_enable = fbm_enable_r;
   assign o_fbm_base = fbm_base_r;
   assign o_fbm_size = fbm_size_r;
-  assign o_fbm_clear = fbm_new_buffer;
+  assign o_fbm_written = fbm_written_r;
 
   // READ VALUES
   build_reg_t build;
@@ -597,12 +596,12 @@ module shk_regs
         ADDR_LBIST_STATUS: read_data = lbist_status;
         ADDR_AUTH_STATUS: read_data = auth_status;
         ADDR_AUTH_CTRL: read_data = '0;
-        ADDR_FBM_CTRL: read_data = FBM_EN ? fbm_ctrl_reg_t'{enable: fbm_enable_r, default: '0} : '0;
-        ADDR_FBM_BASE: read_data = FBM_EN ? {fbm_base_r, FBM_BASE_LSB'(0)} : '0;
-        ADDR_FBM_SIZE: read_data = FBM_EN ? APB_DATA_W'(fbm_size_r) : '0;
-        ADDR_FBM_WRITTEN: read_data = FBM_EN ? APB_DATA_W'(fbm_written_r) : '0;
-        ADDR_FBM_DROPPED: read_data = FBM_EN ? APB_DATA_W'(fbm_dropped_r) : '0;
-        ADDR_FBM_STATUS: read_data = FBM_EN ? fbm_status : '0;
+        ADDR_FBM_CTRL: read_data = fbm_ctrl_reg_t'{enable: fbm_enable_r, default: '0};
+        ADDR_FBM_BASE: read_data = {fbm_base_r, FBM_BASE_LSB'(0)};
+        ADDR_FBM_SIZE: read_data = APB_DATA_W'(fbm_size_r);
+        ADDR_FBM_WRITTEN: read_data = APB_DATA_W'(fbm_written_r);
+        ADDR_FBM_DROPPED: read_data = APB_DATA_W'(fbm_dropped_r);
+        ADDR_FBM_STATUS: read_data = fbm_status;
         default: mapped = 1'b0;
       endcase
     end
@@ -661,8 +660,14 @@ module shk_regs
   a_lock_held : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_ist_lock |=> o_ist_lock);
 
-  a_fbm_clear_idle : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_fbm_clear |-> !i_fbm_busy && !o_fbm_enable);
+  a_fbm_new_buffer_idle : assert property (@(posedge clk) disable iff (!i_rst_n)
+    fbm_new_buffer |-> !i_fbm_busy);
+
+  a_fbm_counted_once : assert property (@(posedge clk) disable iff (!i_rst_n)
+    !(i_fbm_entry_written && i_fbm_entry_dropped));
+
+  a_fbm_written_stable : assert property (@(posedge clk) disable iff (!i_rst_n)
+    i_fbm_busy && !i_fbm_entry_written |=> $stable(o_fbm_written));
 
   a_irq_set_wins : assert property (@(posedge clk) disable iff (!i_rst_n)
     (irq_set != '0) |=> ((irq_status_r & $past(irq_set)) == $past(irq_set)));

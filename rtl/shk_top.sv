@@ -238,9 +238,9 @@ module shk_top
   logic fbm_enable;
   logic [AXI_ADDR_W-1:FBM_BASE_LSB] fbm_base;
   logic [FBM_COUNT_W-1:0] fbm_size;
-  logic fbm_clear;
-  logic fbm_written;
-  logic [1:0] fbm_dropped;
+  logic [FBM_COUNT_W-1:0] fbm_written;
+  logic fbm_entry_written;
+  logic fbm_entry_dropped;
   logic fbm_overflow;
   logic fbm_error;
 
@@ -709,9 +709,9 @@ module shk_top
       .i_diag_enable(fbm_enable),
       .i_diag_base(fbm_base),
       .i_diag_size(fbm_size),
-      .i_diag_clear(fbm_clear),
-      .o_diag_written(fbm_written),
-      .o_diag_dropped(fbm_dropped),
+      .i_diag_written(fbm_written),
+      .o_diag_entry_written(fbm_entry_written),
+      .o_diag_entry_dropped(fbm_entry_dropped),
       .o_diag_overflow(fbm_overflow),
       .o_diag_error(fbm_error)
     );
@@ -723,12 +723,12 @@ module shk_top
                           i_axi_rlast, i_axi_awready, i_axi_wready, i_axi_bvalid, i_axi_bid,
                           i_axi_bresp, ist_scan_tdo, ist_start, ist_lock, ist_prog_addr,
                           ist_result_addr, diag_entry, fbm_enable, fbm_base, fbm_size,
-                          fbm_clear};
+                          fbm_written};
     // Every memory-target entry is taken at once and counted as dropped.
     assign diag_ready = 1'b1;
     assign diag_pending = 1'b0;
-    assign fbm_written = 1'b0;
-    assign fbm_dropped = 2'(diag_valid);
+    assign fbm_entry_written = 1'b0;
+    assign fbm_entry_dropped = diag_valid;
     assign fbm_overflow = 1'b0;
     assign fbm_error = 1'b0;
     assign ist_scan = '0;
@@ -821,9 +821,9 @@ module shk_top
     .o_fbm_enable(fbm_enable),
     .o_fbm_base(fbm_base),
     .o_fbm_size(fbm_size),
-    .o_fbm_clear(fbm_clear),
-    .i_fbm_written(fbm_written),
-    .i_fbm_dropped(fbm_dropped),
+    .o_fbm_written(fbm_written),
+    .i_fbm_entry_written(fbm_entry_written),
+    .i_fbm_entry_dropped(fbm_entry_dropped),
     .i_fbm_overflow(fbm_overflow),
     .i_fbm_error(fbm_error),
     .i_fbm_busy(diag_pending),
