@@ -63,6 +63,9 @@ static const field_entry_t fields[] = {
 #ifdef SHK_BUILD_FBM_EN_SHIFT
     FIELD("BUILD.fbm_en", SHK_BUILD_FBM_EN),
 #endif
+#ifdef SHK_BUILD_SCHED_EN_SHIFT
+    FIELD("BUILD.sched_en", SHK_BUILD_SCHED_EN),
+#endif
     FIELD("BUILD.latency", SHK_BUILD_LATENCY),
     FIELD("IST_CTRL.start", SHK_IST_CTRL_START),
     FIELD("IST_CTRL.lock", SHK_IST_CTRL_LOCK),
