@@ -234,7 +234,7 @@ module shk_top
   logic diag_valid;
   logic diag_ready;
   logic diag_pending;
-  logic fbm_empty;
+  logic diag_empty;
   logic fbm_enable;
   logic [AXI_ADDR_W-1:FBM_BASE_LSB] fbm_base;
   logic [FBM_COUNT_W-1:0] fbm_size;
@@ -642,7 +642,7 @@ module shk_top
 
   assign diag_entry = '0;
   assign diag_valid = 1'b0;
-  assign fbm_empty = 1'b1;
+  assign diag_empty = 1'b1;
   assign unused_diag = diag_ready;
 
   // IN-SYSTEM SEQUENCER
@@ -827,7 +827,7 @@ module shk_top
     .i_fbm_overflow(fbm_overflow),
     .i_fbm_error(fbm_error),
     .i_fbm_busy(diag_pending),
-    .i_fbm_empty(fbm_empty)
+    .i_fbm_empty(diag_empty)
   );
 
 endmodule
