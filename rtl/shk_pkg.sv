@@ -374,6 +374,8 @@ package shk_pkg;
     IST_REFUSED = 8'd6
   } ist_error_e;
 
+  localparam int unsigned FBM_BASE_LSB = 4;  // diagnosis buffer entries are 16-byte aligned
+
   // MEMORY TABLE
   typedef struct packed {
     logic [3:0] row_bits;
