@@ -34,7 +34,6 @@ module shk_fbm
   output logic o_mem_valid,
   input  logic i_mem_ready,
   input  logic i_mem_pending,
-  output logic o_target_memory,
   output logic o_empty
 );
 
@@ -281,7 +280,6 @@ module shk_fbm
 
   assign o_mem_entry = selected;
   assign o_mem_valid = send_r && to_memory_r;
-  assign o_target_memory = cfg.target;
 
   // END OF A RUN
   // With one write in flight at a time, the writer's pending flag belongs to the last entry it

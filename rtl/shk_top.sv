@@ -227,12 +227,6 @@ module shk_top
   logic [NUM_CTRLS-1:0] entry_busy;
   logic fbm_pin_select;
   bus_word_t fbm_pin_word;
-  fbm_entry_t diag_entry;
-  logic diag_valid;
-  logic diag_ready;
-  logic diag_pending;
-  logic diag_target_memory;
-  logic diag_empty;
 
   // SEQUENCER AND REGISTER WIRING
   logic ist_start;
@@ -502,7 +496,6 @@ module shk_top
       .o_mem_valid(diag_valid),
       .i_mem_ready(diag_ready),
       .i_mem_pending(diag_pending),
-      .o_target_memory(diag_target_memory),
       .o_empty(diag_empty)
     );
 
@@ -521,7 +514,6 @@ module shk_top
     assign fbm_pin_word = '0;
     assign diag_entry = '0;
     assign diag_valid = 1'b0;
-    assign diag_target_memory = 1'b0;
     assign diag_empty = 1'b1;
     assign seg_so[SEG_FBM_STATUS:SEG_FBM_CFG] = '0;
     assign seg_lock[SEG_FBM_STATUS:SEG_FBM_CFG] = '1;
@@ -712,14 +704,6 @@ module shk_top
   assign seg_lock[SEG_CHAIN-1:0] = '0;
   assign seg_lock[SEG_CHAIN] = chain_lock;
 
-  // FAIL-BITMAP UNIT
-  logic unused_diag;
-
-  assign diag_entry = '0;
-  assign diag_valid = 1'b0;
-  assign diag_empty = 1'b1;
-  assign unused_diag = diag_ready;
-
   // IN-SYSTEM SEQUENCER
   if (IST_EN) begin : g_ist
     shk_ist u_ist (
@@ -790,12 +774,6 @@ module shk_top
       .o_diag_overflow(fbm_overflow),
       .o_diag_error(fbm_error)
     );
-
-    logic unused_diag;
-
-    assign unused_diag = ^{diag_entry, diag_valid, diag_target_memory, diag_empty};
-    assign diag_ready = 1'b1;
-    assign diag_pending = 1'b0;
   end else begin : g_no_ist
     // The register block answers a start itself in this build.
     logic unused_ist;
@@ -841,13 +819,6 @@ module shk_top
     assign o_axi_wstrb = '0;
     assign o_axi_wlast = 1'b0;
     assign o_axi_bready = 1'b0;
-
-    // With no writer every memory-target entry is taken at once and counted as dropped.
-    logic unused_diag;
-
-    assign unused_diag = ^{diag_entry, diag_valid, diag_target_memory, diag_empty};
-    assign diag_ready = 1'b1;
-    assign diag_pending = 1'b0;
   end
 
   // REGISTERS
