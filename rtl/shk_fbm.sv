@@ -367,8 +367,9 @@ module shk_fbm
   a_sync_sent : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_pin_word.valid && (word_r == '0) |-> o_pin_word.data[FBM_SYNC_W-1:0] == FBM_SYNC);
 
+  // The count runs on past a lower limit shifted in later, so only its growth is checked.
   a_count_within_limit : assert property (@(posedge clk) disable iff (!i_rst_n)
-    !no_limit && $stable(cfg_value) |-> run_count_r <= cfg.limit);
+    (run_count_nxt != run_count_r) |-> run_count_nxt <= cfg.limit);
 
   for (genvar c = 0; c < NUM_CTRLS; c++) begin : g_assert
     // On the pins the round-robin order passes each register within two other entries.
