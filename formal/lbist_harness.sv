@@ -47,6 +47,7 @@ module lbist_harness
   lbist_status_t status;
   logic sig_lock;
   logic done_set;
+  logic sched_request;  // granted at once, as with the scheduler off
 
   initial started_r = 1'b0;
 
@@ -78,7 +79,16 @@ module lbist_harness
     .i_scan_out(i_scan_out),
     .i_capture_ack(i_capture_ack),
     .o_status(status),
-    .o_done_set(done_set)
+    .o_done_set(done_set),
+    .i_sched_enable(1'b0),
+    .o_sched_cores(),
+    .i_sched_over(1'b0),
+    .o_sched_start(),
+    .o_sched_refuse(),
+    .o_sched_request(sched_request),
+    .i_sched_grant(sched_request),
+    .o_sched_release(),
+    .i_sched_cancel(1'b0)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -13,7 +13,11 @@ module mutant_m038_miter
   input logic i_sig_si,
   input logic [NUM_NODES-1:0] i_node_blocked,
   input logic [NUM_NODES-1:0][CHANNELS-1:0] i_scan_out,
-  input logic [NUM_NODES-1:0] i_capture_ack
+  input logic [NUM_NODES-1:0] i_capture_ack,
+  input logic i_sched_enable,
+  input logic i_sched_over,
+  input logic i_sched_grant,
+  input logic i_sched_cancel
 );
 
   typedef struct packed {
@@ -28,6 +32,11 @@ module mutant_m038_miter
     logic [NUM_NODES-1:0] capture_req;
     lbist_status_t status;
     logic done_set;
+    logic [NUM_NODES-1:0] sched_cores;
+    logic sched_start;
+    logic sched_refuse;
+    logic sched_request;
+    logic sched_release;
   } outputs_t;
 
   outputs_t golden;
@@ -57,7 +66,16 @@ module mutant_m038_miter
     .i_scan_out(i_scan_out),
     .i_capture_ack(i_capture_ack),
     .o_status(golden.status),
-    .o_done_set(golden.done_set)
+    .o_done_set(golden.done_set),
+    .i_sched_enable(i_sched_enable),
+    .o_sched_cores(golden.sched_cores),
+    .i_sched_over(i_sched_over),
+    .o_sched_start(golden.sched_start),
+    .o_sched_refuse(golden.sched_refuse),
+    .o_sched_request(golden.sched_request),
+    .i_sched_grant(i_sched_grant),
+    .o_sched_release(golden.sched_release),
+    .i_sched_cancel(i_sched_cancel)
   );
 
   // MUTANT
@@ -84,7 +102,16 @@ module mutant_m038_miter
     .i_scan_out(i_scan_out),
     .i_capture_ack(i_capture_ack),
     .o_status(mutant.status),
-    .o_done_set(mutant.done_set)
+    .o_done_set(mutant.done_set),
+    .i_sched_enable(i_sched_enable),
+    .o_sched_cores(mutant.sched_cores),
+    .i_sched_over(i_sched_over),
+    .o_sched_start(mutant.sched_start),
+    .o_sched_refuse(mutant.sched_refuse),
+    .o_sched_request(mutant.sched_request),
+    .i_sched_grant(i_sched_grant),
+    .o_sched_release(mutant.sched_release),
+    .i_sched_cancel(i_sched_cancel)
   );
 
   // RESET AT START

@@ -32,4 +32,5 @@ shk_ist.sv
 shk_regs.sv
 shk_lbist.sv
 shk_lbist_mux.sv
+shk_sched.sv
 shk_top.sv

@@ -24,11 +24,23 @@ module shk_lbist
   input  logic [NUM_NODES-1:0][CHANNELS-1:0] i_scan_out,
   input  logic [NUM_NODES-1:0] i_capture_ack,
   output lbist_status_t o_status,
-  output logic o_done_set
+  output logic o_done_set,
+
+  // power-budgeted scheduler
+  input  logic i_sched_enable,
+  output logic [NUM_NODES-1:0] o_sched_cores,
+  input  logic i_sched_over,  // the selected cores weigh more than the budget
+  output logic o_sched_start,  // a start that is not ignored
+  output logic o_sched_refuse,  // refused for its weight
+  output logic o_sched_request,
+  input  logic i_sched_grant,
+  output logic o_sched_release,
+  input  logic i_sched_cancel  // withdraws the request, never in the cycle of a grant
 );
 
   localparam int unsigned STEP_W = 16;  // shifts of a load, or cycles of a capture
   localparam logic [LBIST_STATUS_W-1:0] STATUS_COMMANDS = LBIST_STATUS_W'(1);
+  localparam logic [STEP_W-1:0] REQUEST_STEP = STEP_W'(SCHED_CHECK_CYCLES + 1);
 
   // Galois step of the pattern generator and of the signature registers
   function automatic logic [PRPG_W-1:0] lfsr_step(input logic [PRPG_W-1:0] value,
@@ -117,7 +129,8 @@ module shk_lbist
   logic start_accept;
   logic start_refuse;
 
-  assign start_blocked = (cfg.cores == '0) || (cfg.seed == '0) || |(cfg.cores & i_node_blocked);
+  assign start_blocked = (cfg.cores == '0) || (cfg.seed == '0) || |(cfg.cores & i_node_blocked) ||
+      i_sched_over;
   assign start_accept = start && !busy && !start_blocked;
   assign start_refuse = start && !busy && start_blocked;
 
@@ -135,6 +148,17 @@ module shk_lbist
   assign phase_capture = busy && !shift_en_r && !loads_zero;
   assign phase_request = |request_r;
   assign phase_wait = phase_capture && !phase_request;
+
+  // SCHEDULER REQUEST
+  // With the scheduler on, the request waits as long as a controller's start check, so that the
+  // starts of one Update-DR request in one cycle. The step counter counts the wait.
+  logic request_due;
+  logic go;
+  logic cancel_end;
+
+  assign request_due = !i_sched_enable || (step_r == REQUEST_STEP);
+  assign go = phase_first && request_due && i_sched_grant;
+  assign cancel_end = phase_first && i_sched_cancel;
 
   // LOAD
   logic last_shift;
@@ -192,11 +216,11 @@ module shk_lbist
     own_nxt = own_r;
     if (start_accept) begin
       own_nxt = cfg.cores;
-    end else if (run_end) begin
+    end else if (run_end || cancel_end) begin
       own_nxt = '0;
     end
 
-    shift_en_nxt = phase_first || load_next || (shift_en_r && !last_shift);
+    shift_en_nxt = go || load_next || (shift_en_r && !last_shift);
 
     if (request_raise) begin
       request_nxt = own_r;
@@ -210,6 +234,8 @@ module shk_lbist
 
     if ((shift_en_r && !last_shift) || (phase_capture && !load_next && !timeout)) begin
       step_nxt = step_r + 1'b1;
+    end else if (phase_first && !go && !cancel_end) begin
+      step_nxt = request_due ? step_r : step_r + 1'b1;
     end else begin
       step_nxt = '0;
     end
@@ -260,7 +286,7 @@ module shk_lbist
         if (run_end) begin
           done_r <= 1'b1;
         end
-        if (start_refuse) begin
+        if (start_refuse || cancel_end) begin
           refused_r <= 1'b1;
         end
         overrun_r <= overrun_r | overrun_hit;
@@ -338,7 +364,12 @@ module shk_lbist
   assign o_shift_en = shift_en_r;
   assign o_capture_req = request_r;
   assign o_status = status;
-  assign o_done_set = run_end || start_refuse;
+  assign o_done_set = run_end || start_refuse || cancel_end;
+  assign o_sched_cores = cfg.cores;
+  assign o_sched_start = start && !busy;
+  assign o_sched_refuse = start && !busy && i_sched_over;
+  assign o_sched_request = phase_first && request_due;
+  assign o_sched_release = run_end;
 
   // ASSERTIONS
   a_shift_only_owned : assert property (@(posedge clk) disable iff (!i_rst_n)
@@ -377,6 +408,12 @@ module shk_lbist
 
   a_overrun_at_timeout : assert property (@(posedge clk) disable iff (!i_rst_n)
     (overrun_r & ~$past(overrun_r)) != '0 |-> $past(overrun_end));
+
+  a_shift_after_grant : assert property (@(posedge clk) disable iff (!i_rst_n)
+    shift_en_r && loads_zero && !$past(shift_en_r) |-> $past(go));
+
+  a_cancel_not_granted : assert property (@(posedge clk) disable iff (!i_rst_n)
+    !(i_sched_cancel && i_sched_grant));
 
   a_scan_in_only_when_shifting : assert property (@(posedge clk) disable iff (!i_rst_n)
     !shift_en_r |-> scan_in_r == '0);

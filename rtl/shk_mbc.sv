@@ -41,7 +41,17 @@ module shk_mbc
   output logic o_busy,
   output logic o_done,
   output logic [MEMS_PER_CTRL-1:0] o_fail,
-  output logic o_refused
+  output logic o_refused,
+
+  // power-budgeted scheduler
+  input  logic i_sched_enable,
+  output logic [MEMS_PER_CTRL-1:0] o_sched_members,  // collars of the group checked or requested
+  input  logic i_sched_over,  // the members weigh more than the budget
+  output logic o_sched_start,  // a start acts on the idle controller
+  output logic o_sched_refuse,  // refused for its weight
+  output logic o_sched_request,
+  input  logic i_sched_grant,
+  output logic o_sched_release  // the cycle after the group's last access
 );
 
   // GEOMETRY
@@ -180,6 +190,18 @@ module shk_mbc
   logic [INDEX_W-1:0] index_step;
   logic [INDEX_W-1:0] address;
   logic quiet;
+
+  // START CHECK AND GRANT
+  logic start_taken;  // a start acts on the idle controller
+  logic accept;
+  logic check_r;
+  logic [GROUP_W-1:0] check_group_r;
+  logic check_over_r;  // a group checked so far weighs too much
+  logic check_last;
+  logic check_over;
+  logic grant_r;  // granted while hold kept the controller in setup
+  logic granted;
+  logic release_r;
 
   // CONFIGURATION SEGMENT
   shk_cfg_seg #(
@@ -329,7 +351,7 @@ module shk_mbc
 
     unique case (state_r)
       ST_IDLE: begin
-        if (start && !i_start_block) begin
+        if (accept) begin
           step_state = ST_SELECT;
           step_group_valid = 1'b0;
         end
@@ -346,7 +368,7 @@ module shk_mbc
       end
 
       ST_SETUP: begin
-        step_state = ST_RUN;
+        step_state = granted ? ST_RUN : ST_SETUP;
         step_row_bits = next_row_bits;
         step_element = '0;
         step_op_index = '0;
@@ -411,12 +433,15 @@ module shk_mbc
       refused_r <= 1'b0;
       quiet_r <= '0;
     end else begin
-      if ((state_r == ST_IDLE) && start) begin
+      if (start_taken) begin
         refused_r <= i_start_block;
-        if (!i_start_block) begin
-          busy_r <= 1'b1;
-          done_r <= 1'b0;
-        end
+      end
+      if (o_sched_refuse) begin
+        refused_r <= 1'b1;
+      end
+      if (accept) begin
+        busy_r <= 1'b1;
+        done_r <= 1'b0;
       end
 
       if (state_r == ST_DRAIN) begin
@@ -468,7 +493,7 @@ module shk_mbc
       fail_r <= '0;
       issued_r <= 1'b0;
     end else if (state_r == ST_IDLE) begin
-      if (start && !i_start_block) begin
+      if (accept) begin
         fail_r <= '0;
         issued_r <= 1'b0;
       end
@@ -478,11 +503,59 @@ module shk_mbc
     end
   end
 
-  assign o_busy = busy_r;
-  assign o_done = done_r;
+  // START CHECK
+  // With the scheduler on, an accepted start first checks one group number a cycle against the
+  // budget while the controller stays idle, so a refusal leaves the run state as it was.
+  assign start_taken = (state_r == ST_IDLE) && !check_r && start;
+  assign check_last = check_r && (check_group_r == GROUP_W'(GROUPS - 1));
+  assign check_over = check_over_r || i_sched_over;
+  assign accept = (start_taken && !i_start_block && !i_sched_enable) || (check_last && !check_over);
+
+  always_ff @(posedge clk) begin
+    if (!i_rst_n) begin
+      check_r <= 1'b0;
+      check_group_r <= '0;
+      check_over_r <= 1'b0;
+    end else if (check_r) begin
+      check_r <= !check_last;
+      check_group_r <= check_group_r + 1'b1;
+      check_over_r <= check_over && !check_last;
+    end else if (start_taken && !i_start_block && i_sched_enable) begin
+      check_r <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < MEMS_PER_CTRL; j++) begin
+      o_sched_members[j] = i_col_enable[j] &&
+          (i_col_group[j] == (check_r ? check_group_r : group_r));
+    end
+  end
+
+  // GRANT AND RELEASE
+  // A grant that comes while hold keeps the controller in setup is kept until it steps.
+  assign granted = i_sched_grant || grant_r;
+
+  always_ff @(posedge clk) begin
+    if (!i_rst_n) begin
+      grant_r <= 1'b0;
+      release_r <= 1'b0;
+    end else begin
+      grant_r <= (state_r == ST_SETUP) && granted && !stepping;
+      release_r <= (state_r == ST_SELECT) && op_valid_r && advance;
+    end
+  end
+
+  assign o_sched_start = start_taken;
+  assign o_sched_refuse = check_last && check_over;
+  assign o_sched_request = (state_r == ST_SETUP) && !grant_r;
+  assign o_sched_release = release_r;
+
+  assign o_busy = busy_r | check_r;
+  assign o_done = done_r & ~check_r;
   assign o_fail = fail_r;
   assign o_refused = refused_r;
-  assign o_run_start = (state_r == ST_IDLE) & start & ~i_start_block;
+  assign o_run_start = accept;
 
   // ASSERTIONS
   a_op_stable_on_hold : assert property (@(posedge clk) disable iff (!i_rst_n)
@@ -511,5 +584,17 @@ module shk_mbc
 
   a_state_known : assert property (@(posedge clk) disable iff (!i_rst_n)
     state_r inside {ST_IDLE, ST_SELECT, ST_SETUP, ST_RUN, ST_DRAIN});
+
+  a_check_idle : assert property (@(posedge clk) disable iff (!i_rst_n)
+    check_r |-> (state_r == ST_IDLE) && !busy_r && !o_op.valid);
+
+  a_request_held : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_sched_request && !i_sched_grant |=> o_sched_request);
+
+  a_run_granted : assert property (@(posedge clk) disable iff (!i_rst_n)
+    (state_r == ST_RUN) && $past(state_r == ST_SETUP) |-> $past(granted));
+
+  a_release_after_run : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_sched_release |-> $past(state_r == ST_SELECT) && (state_r inside {ST_SETUP, ST_DRAIN}));
 
 endmodule

@@ -183,6 +183,12 @@ package shk_pkg;
   localparam int unsigned BUDGET_W = 9;
   localparam int unsigned NUM_REQUESTERS = 4;  // controllers 0 to 2, then the logic BIST
   localparam int unsigned REQ_LBIST = 3;
+  localparam int unsigned SCHED_MEMBERS = 8;  // collars of a controller, or cores
+  localparam int unsigned RUN_WEIGHT_W = 7;  // a group or a run weighs 0 to 120
+
+  // A controller checks its eight group numbers in as many cycles before its first request, and
+  // the logic BIST waits as long, so that starts made by one Update-DR request in one cycle.
+  localparam int unsigned SCHED_CHECK_CYCLES = 1 << GROUP_W;
 
   typedef struct packed {
     logic enable;

@@ -41,6 +41,7 @@ module shk_regs
 
   // controllers
   input  logic [NUM_CTRLS-1:0] i_ctrl_busy,
+  input  logic [NUM_CTRLS-1:0] i_ctrl_run_start,  // accepted start, one cycle
   input  logic [NUM_CTRLS-1:0] i_ctrl_done,
   input  logic [NUM_CTRLS-1:0][MEMS_PER_CTRL-1:0] i_ctrl_fail,
   input  logic [NUM_CTRLS-1:0] i_ctrl_refused,
@@ -75,7 +76,11 @@ module shk_regs
 
   // test-access lock
   input  auth_status_t i_auth_status,
-  output logic o_auth_relock  // one cycle
+  output logic o_auth_relock,  // one cycle
+
+  // power-budgeted scheduler
+  input  sched_status_t i_sched_status,
+  output logic o_sched_cancel  // one cycle
 );
 
   // REGISTER MAP
@@ -94,6 +99,10 @@ module shk_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_LBIST_STATUS = 12'h044;
   localparam logic [APB_ADDR_W-1:0] ADDR_AUTH_STATUS = 12'h048;
   localparam logic [APB_ADDR_W-1:0] ADDR_AUTH_CTRL = 12'h04C;
+
+  localparam logic [APB_ADDR_W-1:0] ADDR_SCHED_STATUS = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SCHED_CTRL = 12'h06C;
+
   localparam logic [APB_ADDR_W-1:0] ADDR_REPAIR_STATUS = 12'h080;  // + 4m
   localparam logic [APB_ADDR_W-1:0] ADDR_FAILLOG = 12'h100;  // head + 8c, pop + 8c + 4
 
@@ -199,6 +208,20 @@ module shk_regs
   } auth_ctrl_reg_t;
 
   typedef struct packed {
+    logic [3:0] reserved_28;
+    logic [NUM_REQUESTERS-1:0] refused;
+    logic [NUM_REQUESTERS-1:0] running;
+    logic [NUM_REQUESTERS-1:0] waiting;
+    logic [6:0] reserved_9;
+    logic [BUDGET_W-1:0] total;
+  } sched_status_reg_t;
+
+  typedef struct packed {
+    logic [30:0] reserved_1;
+    logic cancel;
+  } sched_ctrl_reg_t;
+
+  typedef struct packed {
     logic [27:0] reserved_4;
     logic unfused;
     logic changed;
@@ -258,10 +281,12 @@ module shk_regs
   logic [NUM_CTRLS-1:0] pop_r;
   logic [NUM_CTRLS-1:0] run_pending_r;
   logic relock_r;
+  logic cancel_r;
 
   ist_ctrl_reg_t ctrl_write;
   fuse_cmd_reg_t fuse_write;
   auth_ctrl_reg_t auth_write;
+  sched_ctrl_reg_t sched_write;
   logic write_ctrl;
   logic write_start;
   logic fuse_key_ok;
@@ -273,6 +298,7 @@ module shk_regs
   assign ctrl_write = ist_ctrl_reg_t'(i_apb_pwdata);
   assign fuse_write = fuse_cmd_reg_t'(i_apb_pwdata);
   assign auth_write = auth_ctrl_reg_t'(i_apb_pwdata);
+  assign sched_write = sched_ctrl_reg_t'(i_apb_pwdata);
   assign write_ctrl = write & (i_apb_paddr == ADDR_IST_CTRL);
   assign write_start = write_ctrl & ctrl_write.start;
   assign fuse_key_ok = write & (i_apb_paddr == ADDR_FUSE_CMD) & (fuse_write.key == FUSE_KEY);
@@ -295,6 +321,7 @@ module shk_regs
       pop_r <= '0;
       run_pending_r <= '0;
       relock_r <= 1'b0;
+      cancel_r <= 1'b0;
     end else begin
       if (write_ctrl && ctrl_write.lock) begin
         lock_r <= 1'b1;
@@ -315,12 +342,15 @@ module shk_regs
       apply_r <= fuse_key_ok & fuse_write.apply;
       program_r <= fuse_key_ok & fuse_write.program_fuse;
       relock_r <= AUTH_EN & write & (i_apb_paddr == ADDR_AUTH_CTRL) & auth_write.relock;
+      cancel_r <= SCHED_EN & write & (i_apb_paddr == ADDR_SCHED_CTRL) & sched_write.cancel;
       for (int c = 0; c < NUM_CTRLS; c++) begin
         pop_r[c] <= write & faillog_hit & faillog_pop_word & i_apb_pwdata[POP_BIT] &
           (faillog_index == CTRL_INDEX_W'(c));
       end
 
-      run_pending_r <= (run_pending_r | i_ctrl_busy) & ~bist_end;
+      // A start refused after the scheduler's start check was busy for a while, so only an
+      // accepted start makes a run pending.
+      run_pending_r <= (run_pending_r | i_ctrl_run_start) & ~bist_end;
     end
   end
 
@@ -376,6 +406,7 @@ module shk_regs
   assign o_fuse_program = program_r;
   assign o_log_pop = pop_r;
   assign o_auth_relock = relock_r;
+  assign o_sched_cancel = cancel_r;
   assign o_irq = |(irq_status_r & irq_enable_r);
 
   // READ VALUES
@@ -384,6 +415,7 @@ module shk_regs
   node_status_reg_t node_status;
   lbist_status_reg_t lbist_status;
   auth_status_reg_t auth_status;
+  sched_status_reg_t sched_status;
   // The arrays are padded to whole index ranges so that no read falls off the end.
   bist_status_reg_t [CTRL_SLOTS-1:0] bist_status;
   repair_status_reg_t [MEM_SLOTS-1:0] repair_status;
@@ -430,6 +462,14 @@ module shk_regs
   } : '0;
 
   assign auth_status = AUTH_EN ? '{status: i_auth_status, default: '0} : '0;
+
+  assign sched_status = SCHED_EN ? '{
+      total: i_sched_status.total,
+      waiting: i_sched_status.waiting,
+      running: i_sched_status.running,
+      refused: i_sched_status.refused,
+      default: '0
+  } : '0;
 
   for (genvar c = 0; c < NUM_CTRLS; c++) begin : g_ctrl_words
     assign bist_status[c] = '{
@@ -491,6 +531,8 @@ module shk_regs
         ADDR_LBIST_STATUS: read_data = lbist_status;
         ADDR_AUTH_STATUS: read_data = auth_status;
         ADDR_AUTH_CTRL: read_data = '0;
+        ADDR_SCHED_STATUS: read_data = sched_status;
+        ADDR_SCHED_CTRL: read_data = '0;
         default: mapped = 1'b0;
       endcase
     end
@@ -502,7 +544,8 @@ module shk_regs
 
   logic unused_inputs;
   assign unused_inputs = ^{i_apb_pstrb, i_apb_pprot, ctrl_write.reserved_2, fuse_write.reserved_2,
-                           auth_write.reserved_1, i_lbist_status.loads};
+                           auth_write.reserved_1, i_lbist_status.loads,
+                           sched_write.reserved_1, i_sched_status.cancel};
 
   // ASSERTIONS
   a_access_after_setup : assert property (@(posedge clk) disable iff (!i_rst_n)
@@ -530,6 +573,9 @@ module shk_regs
 
   a_program_pulse : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_fuse_program |=> !o_fuse_program);
+
+  a_cancel_pulse : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_sched_cancel |=> !o_sched_cancel);
 
   a_relock_pulse : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_auth_relock |=> !o_auth_relock);

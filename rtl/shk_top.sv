@@ -229,6 +229,20 @@ module shk_top
   logic [IST_ERROR_W-1:0] ist_error;
   logic ist_done_set;
 
+  // SCHEDULER WIRING
+  logic sched_enable;
+  logic [NUM_REQUESTERS-1:0] sched_over;
+  logic [NUM_REQUESTERS-1:0] sched_start;
+  logic [NUM_REQUESTERS-1:0] sched_refuse;
+  logic [NUM_REQUESTERS-1:0] sched_request;
+  logic [NUM_REQUESTERS-1:0] sched_grant;
+  logic [NUM_REQUESTERS-1:0] sched_release;
+  logic sched_cancel;
+  logic sched_apb_cancel;
+  logic [NUM_CTRLS-1:0][MEMS_PER_CTRL-1:0] sched_members;
+  logic [NUM_NODES-1:0] lbist_cores;
+  sched_status_t sched_status;
+
   // TAP
   shk_tap #(
     .AUTH_EN(AUTH_EN),
@@ -388,7 +402,16 @@ module shk_top
       .i_scan_out(i_core_scan_out),
       .i_capture_ack(i_core_capture_ack),
       .o_status(lbist_status),
-      .o_done_set(lbist_done_set)
+      .o_done_set(lbist_done_set),
+      .i_sched_enable(sched_enable),
+      .o_sched_cores(lbist_cores),
+      .i_sched_over(sched_over[REQ_LBIST]),
+      .o_sched_start(sched_start[REQ_LBIST]),
+      .o_sched_refuse(sched_refuse[REQ_LBIST]),
+      .o_sched_request(sched_request[REQ_LBIST]),
+      .i_sched_grant(sched_grant[REQ_LBIST]),
+      .o_sched_release(sched_release[REQ_LBIST]),
+      .i_sched_cancel(sched_cancel)
     );
 
     shk_lbist_mux u_core_mux (
@@ -417,7 +440,8 @@ module shk_top
     logic unused_lbist;
 
     assign unused_lbist = ^{node_blocked, seg_si[SEG_LBIST_SIG:SEG_LBIST_CFG], lbist_scan_in,
-                            lbist_scan_en, lbist_shift_en, lbist_capture_req, sig_lock, lbist_own};
+                            lbist_scan_en, lbist_shift_en, lbist_capture_req, sig_lock, lbist_own,
+                            sched_over[REQ_LBIST], sched_grant[REQ_LBIST], sched_cancel};
     assign lbist_scan_in = '0;
     assign lbist_scan_en = 1'b0;
     assign lbist_shift_en = 1'b0;
@@ -426,6 +450,11 @@ module shk_top
     assign lbist_own = '0;
     assign lbist_status = '0;
     assign lbist_done_set = 1'b0;
+    assign lbist_cores = '0;
+    assign sched_start[REQ_LBIST] = 1'b0;
+    assign sched_refuse[REQ_LBIST] = 1'b0;
+    assign sched_request[REQ_LBIST] = 1'b0;
+    assign sched_release[REQ_LBIST] = 1'b0;
     assign o_core_scan_in = node_scan_in;
     assign o_core_scan_en = node_scan_en;
     assign o_core_shift_en = node_shift_en;
@@ -435,13 +464,57 @@ module shk_top
   end
 
   // RELEASE 1.2 SLOTS
-  // The fail-bitmap, scheduler and bus segment slots stay in the path of every build, locked
-  // closed until their units are built.
+  // The fail-bitmap and bus segment slots stay in the path of every build, locked closed until
+  // their units are built.
   logic unused_release_slots;
 
-  assign unused_release_slots = ^seg_si[SEG_BUS_CFG:SEG_FBM_CFG];
-  assign seg_so[SEG_BUS_CFG:SEG_FBM_CFG] = '0;
-  assign seg_lock[SEG_BUS_CFG:SEG_FBM_CFG] = '1;
+  assign unused_release_slots = ^{seg_si[SEG_FBM_STATUS:SEG_FBM_CFG], seg_si[SEG_BUS_CFG]};
+  assign seg_so[SEG_FBM_STATUS:SEG_FBM_CFG] = '0;
+  assign seg_lock[SEG_FBM_STATUS:SEG_FBM_CFG] = '1;
+  assign seg_so[SEG_BUS_CFG] = 1'b0;
+  assign seg_lock[SEG_BUS_CFG] = 1'b1;
+
+  // POWER-BUDGETED SCHEDULER
+  if (SCHED_EN) begin : g_sched
+    shk_sched u_sched (
+      .clk(clk),
+      .i_rst_n(i_rst_n),
+      .i_scan_ctl(scan_ctl),
+      .i_cfg_sel(seg_sel[SEG_SCHED_CFG]),
+      .i_cfg_si(seg_si[SEG_SCHED_CFG]),
+      .o_cfg_so(seg_so[SEG_SCHED_CFG]),
+      .i_status_sel(seg_sel[SEG_SCHED_STATUS]),
+      .i_status_si(seg_si[SEG_SCHED_STATUS]),
+      .o_status_so(seg_so[SEG_SCHED_STATUS]),
+      .i_apb_cancel(sched_apb_cancel),
+      .i_ctrl_members(sched_members),
+      .i_lbist_cores(lbist_cores),
+      .o_enable(sched_enable),
+      .o_over(sched_over),
+      .i_start(sched_start),
+      .i_refuse(sched_refuse),
+      .i_request(sched_request),
+      .o_grant(sched_grant),
+      .i_release(sched_release),
+      .o_cancel(sched_cancel),
+      .o_status(sched_status)
+    );
+
+    assign seg_lock[SEG_SCHED_STATUS:SEG_SCHED_CFG] = '0;
+  end else begin : g_no_sched
+    // Every request is granted in the cycle it is made, as in release 1.1.
+    logic unused_sched;
+
+    assign unused_sched = ^{seg_si[SEG_SCHED_STATUS:SEG_SCHED_CFG], sched_apb_cancel,
+                            sched_members, lbist_cores, sched_start, sched_refuse, sched_release};
+    assign sched_enable = 1'b0;
+    assign sched_over = '0;
+    assign sched_grant = sched_request;
+    assign sched_cancel = 1'b0;
+    assign sched_status = '0;
+    assign seg_so[SEG_SCHED_STATUS:SEG_SCHED_CFG] = '0;
+    assign seg_lock[SEG_SCHED_STATUS:SEG_SCHED_CFG] = '1;
+  end
 
   // MARCH CONTROLLERS, COLLARS AND FAULT FIFOS
   for (genvar c = 0; c < NUM_CTRLS; c++) begin : g_ctrl
@@ -477,7 +550,15 @@ module shk_top
       .o_busy(ctrl_busy[c]),
       .o_done(ctrl_done[c]),
       .o_fail(ctrl_fail[c]),
-      .o_refused(ctrl_refused[c])
+      .o_refused(ctrl_refused[c]),
+      .i_sched_enable(sched_enable),
+      .o_sched_members(sched_members[c]),
+      .i_sched_over(sched_over[c]),
+      .o_sched_start(sched_start[c]),
+      .o_sched_refuse(sched_refuse[c]),
+      .o_sched_request(sched_request[c]),
+      .i_sched_grant(sched_grant[c]),
+      .o_sched_release(sched_release[c])
     );
 
     // A start waits for the analysis of the last run to finish.
@@ -501,7 +582,7 @@ module shk_top
       .o_record_ready(record_ready[c]),
       .i_run_start(run_start[c]),
       .i_slot_enable(col_enable[FIRST+:MEMS_PER_CTRL]),
-      .i_ctrl_busy(ctrl_busy[c]),
+      .i_ctrl_busy(mem_op[c].busy),
       .i_shadow(shadow[FIRST+:MEMS_PER_CTRL]),
       .o_result_status(repair_status[FIRST+:MEMS_PER_CTRL]),
       .o_result_changed(repair_changed[FIRST+:MEMS_PER_CTRL]),
@@ -752,6 +833,7 @@ module shk_top
     .i_ist_error(ist_error),
     .i_ist_done_set(ist_done_set),
     .i_ctrl_busy(ctrl_busy),
+    .i_ctrl_run_start(run_start),
     .i_ctrl_done(ctrl_done),
     .i_ctrl_fail(ctrl_fail),
     .i_ctrl_refused(ctrl_refused),
@@ -774,7 +856,9 @@ module shk_top
     .i_lbist_status(lbist_status),
     .i_lbist_done_set(lbist_done_set),
     .i_auth_status(auth_status),
-    .o_auth_relock(auth_relock)
+    .o_auth_relock(auth_relock),
+    .i_sched_status(sched_status),
+    .o_sched_cancel(sched_apb_cancel)
   );
 
 endmodule
