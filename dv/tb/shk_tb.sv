@@ -225,6 +225,7 @@ module shk_tb
   `include "gate_tests.svh"
   `include "lbist_tests.svh"
   `include "auth_tests.svh"
+  `include "sched_bringup_tests.svh"
 
   // TEST GROUPS IN INITIAL BLOCKS OF THEIR OWN
   // The second simulator builds each initial block as one function, and the main one
@@ -269,6 +270,7 @@ module shk_tb
     if (!found) run_fuse_test(name, found);
     if (!found) run_ist_test(name, found);
     if (!found) run_gate_test(name, found);
+    if (!found) run_sched_bringup_test(name, found);
     if (!found) begin
       group_test = name;
       lbist_go = 1'b1;
