@@ -25,6 +25,7 @@ proofs=(
   "lbist unbounded"
   "lbist_cover depth 70"
   "auth unbounded"
+  "sched unbounded"
 )
 
 mkdir -p "$out" || exit 1
