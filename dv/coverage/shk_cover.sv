@@ -437,6 +437,64 @@ module shk_lbist_cover
 
 endmodule
 
+// POWER-BUDGETED SCHEDULER
+module shk_sched_cover
+  import shk_pkg::*;
+(
+    input logic clk,
+    input logic i_rst_n,
+    input sched_cfg_t cfg,
+    input logic [NUM_REQUESTERS-1:0] arrive,
+    input logic [NUM_REQUESTERS-1:0] waiting_r,
+    input logic [NUM_REQUESTERS-1:0] running_r,
+    input logic [NUM_REQUESTERS-1:0] head,
+    input logic [NUM_REQUESTERS-1:0][RUN_WEIGHT_W-1:0] weight,
+    input logic [BUDGET_W-1:0] total,
+    input logic fits,
+    input logic [NUM_REQUESTERS-1:0] grant,
+    input logic [NUM_REQUESTERS-1:0] i_release,
+    input logic [NUM_REQUESTERS-1:0] i_refuse,
+    input logic cancel,
+    input logic cancel_hit
+);
+
+  // A waiting request behind the head that would fit if the head did not hold it back.
+  logic [NUM_REQUESTERS-1:0] held_back;
+
+  always_comb begin
+    for (int r = 0; r < NUM_REQUESTERS; r++) begin
+      held_back[r] = waiting_r[r] && !head[r] &&
+          ((BUDGET_W + 1)'(total) + (BUDGET_W + 1)'(weight[r]) <= (BUDGET_W + 1)'(cfg.budget));
+    end
+  end
+
+  // GRANTS
+  cover_sched_four_requests :
+  cover property (@(posedge clk) disable iff (!i_rst_n) cfg.enable && arrive == '1);
+  cover_sched_release_and_grant :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  cfg.enable && grant != '0 && (i_release & running_r) != '0);
+  cover_sched_heavy_holds_light :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  cfg.enable && head != '0 && !fits && held_back != '0);
+  cover_sched_budget_full :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  cfg.enable && total != '0 && total == cfg.budget);
+  cover_sched_reset_waiting :
+  cover property (@(posedge clk) $past(i_rst_n) && !i_rst_n && waiting_r != '0);
+
+  // REFUSALS AND CANCELS
+  cover_sched_ctrl_refused :
+  cover property (@(posedge clk) disable iff (!i_rst_n) i_refuse[NUM_CTRLS-1:0] != '0);
+  cover_sched_lbist_refused :
+  cover property (@(posedge clk) disable iff (!i_rst_n) i_refuse[REQ_LBIST]);
+  cover_sched_cancel_waiting :
+  cover property (@(posedge clk) disable iff (!i_rst_n) cancel_hit && waiting_r[REQ_LBIST]);
+  cover_sched_cancel_at_grant :
+  cover property (@(posedge clk) disable iff (!i_rst_n) cancel && grant[REQ_LBIST]);
+
+endmodule
+
 // TEST-ACCESS LOCK
 module shk_auth_cover
   import shk_pkg::*;
@@ -553,6 +611,23 @@ bind shk_lbist shk_lbist_cover u_lbist_cover (
     .load_next(load_next),
     .request_raise(request_raise),
     .overrun_end(overrun_end)
+);
+bind shk_sched shk_sched_cover u_sched_cover (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .cfg(cfg),
+    .arrive(arrive),
+    .waiting_r(waiting_r),
+    .running_r(running_r),
+    .head(head),
+    .weight(weight),
+    .total(total),
+    .fits(fits),
+    .grant(grant),
+    .i_release(i_release),
+    .i_refuse(i_refuse),
+    .cancel(cancel),
+    .cancel_hit(cancel_hit)
 );
 bind shk_auth shk_auth_cover u_auth_cover (
     .clk(clk),
