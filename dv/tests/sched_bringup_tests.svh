@@ -29,7 +29,7 @@ task automatic sched_group_spans(input int c, output longint first[8], output lo
   end
 endtask
 
-// Controllers 0 and 2 each run two groups of weight 12 under a budget of 20, so no two groups
+// Controllers 0 and 2 each run two groups of weight 18 under a budget of 20, so no two groups
 // may be under test in one cycle, and every result must still equal the model's.
 task automatic test_sched_bringup();
   logic [1023:0] config_value = '0;
@@ -49,7 +49,8 @@ task automatic test_sched_bringup();
   mem_configure(0);
   mem_configure(2);
 
-  for (int m = 0; m < NUM_MEMS; m++) config_value[4*m+:4] = 4'd3;
+  // Each group of four weighs 1 + 8 + 1 + 8 = 18, and two would need 36.
+  for (int m = 0; m < NUM_MEMS; m++) config_value[4*m+:4] = m % 2 ? 4'd8 : 4'd1;
   config_value[SCHED_BUDGET_LSB+:9] = 9'd20;
   config_value[SCHED_ENABLE_BIT] = 1'b1;
   mem_open({SCHED_CONFIG_SLOT});
