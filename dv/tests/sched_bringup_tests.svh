@@ -29,8 +29,35 @@ task automatic sched_group_spans(input int c, output longint first[8], output lo
   end
 endtask
 
-// Controllers 0 and 2 each run two groups of weight 18 under a budget of 20, so no two groups
-// may be under test in one cycle, and every result must still equal the model's.
+// Starts controllers 1 and 2 with one Update-DR, so that their first requests meet.
+task automatic sched_start_both();
+  int slots[$];
+  seg_array_t wvalues;
+  seg_array_t rvalues;
+  for (int c = 1; c <= 2; c++) begin
+    if (march_run(c) < 0) tb_error($sformatf("March simulator refused controller %0d's run", c));
+    for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+      int m = SLOTS_PER_CONTROLLER * c + j;
+      mem_model_clear_log(m);
+      got_records[m].delete();
+    end
+    fifo_depth_seen[c] = 0;
+    slots.push_back(ctrl_status_slot(c));
+    slots.push_back(fifo_status_slot(c));
+  end
+  slots.push_back(SCHED_STATUS_SLOT);
+  mem_open(slots);
+  net_chain_locked = 1'b1;
+  foreach (wvalues[s]) wvalues[s] = seg_is_config(s) ? net_config[s] : '0;
+  wvalues[ctrl_status_slot(1)] = 1 << CTRL_START;
+  wvalues[ctrl_status_slot(2)] = 1 << CTRL_START;
+  mem_rw_all(wvalues, rvalues);
+endtask
+
+// Controllers 1 and 2 each run two groups of weight 18 under a budget of 20, so no two groups
+// may be under test in one cycle, and every result must still equal the model's. The groups
+// take turns in the order of their requests, each starting four cycles after the last access
+// of the one before.
 task automatic test_sched_bringup();
   logic [1023:0] config_value = '0;
   logic [1023:0] status;
@@ -38,15 +65,15 @@ task automatic test_sched_bringup();
   longint last[3][8];
 
   mem_init();
-  for (int m = 0; m < 8; m++) begin
+  for (int m = 8; m < 16; m++) begin
     plan_enable[m] = 1'b1;
-    plan_group[m]  = m < 4 ? 0 : 1;
+    plan_group[m]  = m < 12 ? 0 : 1;
   end
   for (int m = 16; m < 24; m++) begin
     plan_enable[m] = 1'b1;
     plan_group[m]  = m < 20 ? 0 : 3;
   end
-  mem_configure(0);
+  mem_configure(1);
   mem_configure(2);
 
   // Each group of four weighs 1 + 8 + 1 + 8 = 18, and two would need 36.
@@ -56,29 +83,22 @@ task automatic test_sched_bringup();
   mem_open({SCHED_CONFIG_SLOT});
   mem_seg_write(SCHED_CONFIG_SLOT, config_value);
 
-  mem_start(0);
-  mem_start(2);
-  mem_open({ctrl_status_slot(0), fifo_status_slot(0), ctrl_status_slot(2), fifo_status_slot(2),
-            SCHED_STATUS_SLOT});
-  mem_drain(0);
+  sched_start_both();
+  mem_drain(1);
   mem_drain(2);
-  mem_check_run(0, 1'b1);
+  mem_check_run(1, 1'b1);
   mem_check_run(2, 1'b1);
 
-  sched_group_spans(0, first[0], last[0]);
+  // controller 1 group 0, controller 2 group 0, controller 1 group 1, controller 2 group 3
+  sched_group_spans(1, first[1], last[1]);
   sched_group_spans(2, first[2], last[2]);
-  foreach (first[0][g]) begin
-    if (first[0][g] >= 0) $display("controller 0 group %0d: cycles %0d to %0d", g, first[0][g], last[0][g]);
+  foreach (first[1][g]) begin
+    if (first[1][g] >= 0) $display("controller 1 group %0d: cycles %0d to %0d", g, first[1][g], last[1][g]);
     if (first[2][g] >= 0) $display("controller 2 group %0d: cycles %0d to %0d", g, first[2][g], last[2][g]);
   end
-  foreach (first[0][a]) begin
-    foreach (first[2][b]) begin
-      if (first[0][a] < 0 || first[2][b] < 0) continue;
-      if (first[0][a] <= last[2][b] && first[2][b] <= last[0][a]) begin
-        tb_error($sformatf("controller 0 group %0d (cycles %0d to %0d) overlaps controller 2 group %0d (%0d to %0d)",
-                           a, first[0][a], last[0][a], b, first[2][b], last[2][b]));
-      end
-    end
+  if (first[2][0] != last[1][0] + 4 || first[1][1] != last[2][0] + 4 ||
+      first[2][3] != last[1][1] + 4) begin
+    tb_error("the groups did not take turns four cycles apart in the order of their requests");
   end
 
   mem_seg_read(SCHED_STATUS_SLOT, status);
