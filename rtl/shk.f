@@ -34,4 +34,5 @@ shk_regs.sv
 shk_lbist.sv
 shk_lbist_mux.sv
 shk_fbm.sv
+shk_sched.sv
 shk_top.sv
