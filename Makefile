@@ -4,7 +4,7 @@ RTL_LIST := rtl/shk.f
 JOBS ?= $(shell nproc)
 
 # SHIPPED BUILDS
-BUILDS := default ist_off bira_off compare_off lbist_off auth_off fbm_off sched_off
+BUILDS := default ist_off bira_off compare_off lbist_off auth_off fbm_off sched_off bus1
 PARAMS_default :=
 PARAMS_ist_off := IST_EN=0
 PARAMS_bira_off := BIRA_EN=0
@@ -13,6 +13,7 @@ PARAMS_lbist_off := LBIST_EN=0
 PARAMS_auth_off := AUTH_EN=0
 PARAMS_fbm_off := FBM_EN=0
 PARAMS_sched_off := SCHED_EN=0
+PARAMS_bus1 := BUS_SEGMENTS=1
 
 include tools/flow.mk
 include tools/pnr.mk

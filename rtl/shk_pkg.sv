@@ -47,6 +47,9 @@ package shk_pkg;
   localparam int unsigned WINDOW_W = 8;
   localparam int unsigned LATENCY_W = 8;
 
+  // BUS SEGMENTS
+  localparam int unsigned SEGMENT_NODES = NUM_NODES / 2;  // nodes of each segment
+
   // CONTROL WORDS
   localparam logic [11:0] CTRL_SYNC = 12'hA5C;
   localparam logic [1:0] OP_START = 2'b01;
@@ -271,6 +274,7 @@ package shk_pkg;
   localparam int unsigned FBM_STATUS_W = 1 + 2 * FBM_COUNT_W;
   localparam int unsigned SCHED_CFG_W = (NUM_MEMS + NUM_NODES) * WEIGHT_W + BUDGET_W + 1;
   localparam int unsigned SCHED_STATUS_W = 1 + BUDGET_W + 3 * NUM_REQUESTERS;
+  localparam int unsigned BUS_CFG_W = 1 + 4 + 4 + 16 + LATENCY_W;
 
   // TEST BUS
   typedef struct packed {

@@ -8,7 +8,8 @@ module shk_regs
   parameter bit LBIST_EN = 1'b1,
   parameter bit AUTH_EN = 1'b1,
   parameter bit FBM_EN = 1'b1,
-  parameter bit SCHED_EN = 1'b1
+  parameter bit SCHED_EN = 1'b1,
+  parameter int unsigned BUS_SEGMENTS = 2
 ) (
   input  logic clk,
   input  logic i_rst_n,
@@ -75,7 +76,10 @@ module shk_regs
 
   // test-access lock
   input  auth_status_t i_auth_status,
-  output logic o_auth_relock  // one cycle
+  output logic o_auth_relock,  // one cycle
+
+  // bus segments
+  input  logic [LATENCY_W-1:0] i_latency1
 );
 
   // REGISTER MAP
@@ -117,9 +121,10 @@ module shk_regs
 
   // REGISTER LAYOUTS
   typedef struct packed {
-    logic [15:0] reserved_16;
+    logic [7:0] reserved_24;
+    logic [LATENCY_W-1:0] latency1;
     logic [LATENCY_W-1:0] latency;
-    logic reserved_7;
+    logic segments;
     logic sched_en;
     logic fbm_en;
     logic auth_en;
@@ -397,7 +402,9 @@ module shk_regs
       auth_en: AUTH_EN,
       fbm_en: FBM_EN,
       sched_en: SCHED_EN,
+      segments: (BUS_SEGMENTS == 2),
       latency: i_latency,
+      latency1: i_latency1,
       default: '0
   };
 

@@ -9,6 +9,7 @@ module shk_top
   parameter bit AUTH_EN = 1'b1,
   parameter bit FBM_EN = 1'b1,
   parameter bit SCHED_EN = 1'b1,
+  parameter int unsigned BUS_SEGMENTS = 2,
   parameter int unsigned PIPE_STAGES = 0,
   parameter int unsigned FIFO_DEPTH = 8,
   parameter logic [31:0] IDCODE = IDCODE_DEFAULT,
@@ -39,6 +40,10 @@ module shk_top
   input  logic i_tbus_valid,
   output logic [BUS_WIDTH-1:0] o_tbus_data,
   output logic o_tbus_valid,
+  input  logic [BUS_WIDTH-1:0] i_tbus1_data,
+  input  logic i_tbus1_valid,
+  output logic [BUS_WIDTH-1:0] o_tbus1_data,
+  output logic o_tbus1_valid,
 
   // cores
   output logic [NUM_NODES-1:0][CHANNELS-1:0] o_core_scan_in,
@@ -161,6 +166,14 @@ module shk_top
   logic [NUM_NODES-1:0] node_scan_en;
   logic [NUM_NODES-1:0] node_shift_en;
   logic [NUM_NODES-1:0] node_capture_req;
+
+  // BUS SEGMENT WIRING
+  bus_word_t tbus1_in;
+  bus_word_t tbus1_out;
+  bus_word_t ist_bus1;
+  geometry_t geometry1;
+  logic [LATENCY_W-1:0] latency1;
+  logic bus_parallel;
 
   // LOGIC BIST AND LOCK WIRING
   logic [NUM_NODES-1:0] lbist_own;
@@ -312,8 +325,14 @@ module shk_top
   assign o_tbus_valid = tbus_out.valid;
   assign o_tbus_data = tbus_out.data;
 
+  assign tbus1_in.valid = i_tbus1_valid;
+  assign tbus1_in.data = i_tbus1_data;
+  assign o_tbus1_valid = tbus1_out.valid;
+  assign o_tbus1_data = tbus1_out.data;
+
   shk_pipe #(
-    .PIPE_STAGES(PIPE_STAGES)
+    .PIPE_STAGES(PIPE_STAGES),
+    .BUS_SEGMENTS(BUS_SEGMENTS)
   ) u_pipe (
     .clk(clk),
     .i_rst_n(i_rst_n),
@@ -324,8 +343,21 @@ module shk_top
     .i_node_bus(node_bus_out),
     .i_node_enable(node_enable),
     .o_tbus(tbus_out),
-    .o_latency(latency)
+    .o_latency(latency),
+    .i_tbus1(tbus1_in),
+    .i_ist_bus1(ist_bus1),
+    .o_tbus1(tbus1_out),
+    .o_latency1(latency1),
+    .i_scan_ctl(scan_ctl),
+    .i_cfg_sel(seg_sel[SEG_BUS_CFG]),
+    .i_cfg_si(seg_si[SEG_BUS_CFG]),
+    .o_cfg_so(seg_so[SEG_BUS_CFG]),
+    .i_geometry(geometry),
+    .o_geometry1(geometry1),
+    .o_parallel(bus_parallel)
   );
+
+  assign seg_lock[SEG_BUS_CFG] = (BUS_SEGMENTS == 1);
 
   // SCAN NODES
   for (genvar n = 0; n < NUM_NODES; n++) begin : g_node
@@ -341,7 +373,7 @@ module shk_top
       .i_status_sel(seg_sel[seg_node_status(n)]),
       .i_status_si(seg_si[seg_node_status(n)]),
       .o_status_so(seg_so[seg_node_status(n)]),
-      .i_geometry(geometry),
+      .i_geometry((n < SEGMENT_NODES) ? geometry : geometry1),
       .i_bus(node_bus_in[n]),
       .o_bus(node_bus_out[n]),
       .o_enable(node_enable[n]),
@@ -435,13 +467,13 @@ module shk_top
   end
 
   // RELEASE 1.2 SLOTS
-  // The fail-bitmap, scheduler and bus segment slots stay in the path of every build, locked
-  // closed until their units are built.
+  // The fail-bitmap and scheduler slots stay in the path of every build, locked closed until
+  // their units are built.
   logic unused_release_slots;
 
-  assign unused_release_slots = ^seg_si[SEG_BUS_CFG:SEG_FBM_CFG];
-  assign seg_so[SEG_BUS_CFG:SEG_FBM_CFG] = '0;
-  assign seg_lock[SEG_BUS_CFG:SEG_FBM_CFG] = '1;
+  assign unused_release_slots = ^seg_si[SEG_SCHED_STATUS:SEG_FBM_CFG];
+  assign seg_so[SEG_SCHED_STATUS:SEG_FBM_CFG] = '0;
+  assign seg_lock[SEG_SCHED_STATUS:SEG_FBM_CFG] = '1;
 
   // MARCH CONTROLLERS, COLLARS AND FAULT FIFOS
   for (genvar c = 0; c < NUM_CTRLS; c++) begin : g_ctrl
@@ -678,7 +710,10 @@ module shk_top
       .o_busy(ist_busy),
       .o_done(ist_done),
       .o_error(ist_error),
-      .o_done_set(ist_done_set)
+      .o_done_set(ist_done_set),
+      .o_bus1(ist_bus1),
+      .i_parallel(bus_parallel),
+      .i_latency1(latency1)
     );
   end else begin : g_no_ist
     // The register block answers a start itself in this build.
@@ -687,10 +722,11 @@ module shk_top
     assign unused_ist = ^{i_axi_arready, i_axi_rvalid, i_axi_rid, i_axi_rdata, i_axi_rresp,
                           i_axi_rlast, i_axi_awready, i_axi_wready, i_axi_bvalid, i_axi_bid,
                           i_axi_bresp, ist_scan_tdo, ist_start, ist_lock, ist_prog_addr,
-                          ist_result_addr};
+                          ist_result_addr, bus_parallel};
     assign ist_scan = '0;
     assign ist_owner = 1'b0;
     assign ist_bus = '0;
+    assign ist_bus1 = '0;
     assign ist_busy = 1'b0;
     assign ist_done = 1'b0;
     assign ist_error = '0;
@@ -727,7 +763,8 @@ module shk_top
     .LBIST_EN(LBIST_EN),
     .AUTH_EN(AUTH_EN),
     .FBM_EN(FBM_EN),
-    .SCHED_EN(SCHED_EN)
+    .SCHED_EN(SCHED_EN),
+    .BUS_SEGMENTS(BUS_SEGMENTS)
   ) u_regs (
     .clk(clk),
     .i_rst_n(i_rst_n),
@@ -774,7 +811,8 @@ module shk_top
     .i_lbist_status(lbist_status),
     .i_lbist_done_set(lbist_done_set),
     .i_auth_status(auth_status),
-    .o_auth_relock(auth_relock)
+    .o_auth_relock(auth_relock),
+    .i_latency1(latency1)
   );
 
 endmodule
