@@ -67,13 +67,19 @@ module shk_ist
   output logic o_busy,
   output logic o_done,
   output logic [IST_ERROR_W-1:0] o_error,
-  output logic o_done_set  // the run ended, one cycle
+  output logic o_done_set,  // the run ended, one cycle
+
+  // bus segments
+  output bus_word_t o_bus1,  // lane 1
+  input  logic i_parallel,
+  input  logic [LATENCY_W-1:0] i_latency1
 );
 
   localparam int unsigned WORD_ADDR_W = AXI_ADDR_W - 2;
   localparam int unsigned FETCH_DEPTH = 4;
   localparam int unsigned FETCH_WINDOW = 32;
-  localparam int unsigned FETCH_BURST = 16;
+  localparam int unsigned FETCH_BURST = 8;
+  localparam int unsigned FETCH_OUTSTANDING = 4;
   localparam int unsigned WRITE_DEPTH = 4;
   localparam int unsigned ARGUMENT_W = 28;
   localparam int unsigned PAYLOAD_W = 24;
@@ -86,6 +92,7 @@ module shk_ist
   localparam int unsigned RECORD_BIT = 27;
   localparam int unsigned SCAN_BITS_W = 16;
   localparam int unsigned PLAY_WORDS_W = 24;
+  localparam int unsigned LANE_LSB = 24;
   localparam int unsigned WAIT_CYCLES_W = 28;
   localparam int unsigned MASK_LSB = 24;
   localparam int unsigned LBIST_BIT = 27;
@@ -98,6 +105,12 @@ module shk_ist
     OPCODE_WAIT = 4'd3,
     OPCODE_WAIT_DONE = 4'd4
   } opcode_e;
+
+  typedef enum logic [1:0] {
+    LANE_0 = 2'd0,
+    LANE_1 = 2'd1,
+    LANE_BOTH = 2'd2
+  } lane_e;
 
   typedef enum logic [2:0] {
     RUN_IDLE,
@@ -139,7 +152,8 @@ module shk_ist
   shk_ist_fetch #(
     .DEPTH(FETCH_DEPTH),
     .WINDOW(FETCH_WINDOW),
-    .BURST(FETCH_BURST)
+    .BURST(FETCH_BURST),
+    .MAX_OUTSTANDING(FETCH_OUTSTANDING)
   ) u_fetch (
     .clk(clk),
     .i_rst_n(i_rst_n),
@@ -221,10 +235,14 @@ module shk_ist
   logic [NUM_CTRLS-1:0] mask_r;
   logic lbist_r;  // WAIT_DONE selects the logic BIST
   logic high_half_r;
+  logic [1:0] play_lanes_r;  // bit s: the PLAY drives lane s
+  logic both_lanes;
+  logic play_word;
   logic [BIT_INDEX_W-1:0] bit_index_r;
   logic [AXI_DATA_W-1:0] shift_r;
   logic [AXI_DATA_W-1:0] shift_nxt;
   logic [LATENCY_W-1:0] drain_r;
+  logic [LATENCY_W-1:0] drain_latency;
   logic [IST_ERROR_W-1:0] stop_error;
   logic stop;
   logic last_count;
@@ -237,6 +255,8 @@ module shk_ist
   logic [PLAY_WORDS_W-1:0] play_words;
   logic [SCAN_BITS_W:0] scan_round;
   logic [PLAY_WORDS_W:0] play_round;
+  lane_e lane;
+  logic lane_allowed;
   logic record_write;
   opcode_e opcode;
 
@@ -245,6 +265,10 @@ module shk_ist
   assign play_words = head[PLAY_WORDS_W-1:0];
   assign scan_round = {1'b0, scan_bits} + (SCAN_BITS_W + 1)'(AXI_DATA_W - 1);
   assign play_round = {1'b0, play_words} + 1'b1;
+  assign lane = lane_e'(head[LANE_LSB+:2]);
+  assign lane_allowed = (lane == LANE_0) | (i_parallel & ((lane == LANE_1) | (lane == LANE_BOTH)));
+  assign both_lanes = &play_lanes_r;
+  assign drain_latency = (i_latency1 > i_latency) ? i_latency1 : i_latency;
   assign last_count = (count_r == ARGUMENT_W'(1));
   assign word_end = (bit_index_r == '1);
   assign scan_stall = record_r & write_full;
@@ -266,8 +290,7 @@ module shk_ist
     stop = 1'b0;
     stop_error = IST_OK;
     o_scan = '0;
-    o_bus.valid = 1'b0;
-    o_bus.data = high_half_r ? head[AXI_DATA_W-1:BUS_WIDTH] : head[BUS_WIDTH-1:0];
+    play_word = 1'b0;
 
     unique case (cmd_r)
       CMD_IDLE: ;
@@ -290,7 +313,7 @@ module shk_ist
                 cmd_nxt = CMD_SCAN_CAPTURE;
               end
               OPCODE_PLAY: begin
-                payload_words = play_round[PLAY_WORDS_W:1];
+                payload_words = (lane == LANE_BOTH) ? play_words : play_round[PLAY_WORDS_W:1];
                 count_nxt = ARGUMENT_W'(play_words);
                 cmd_nxt = CMD_PLAY;
               end
@@ -308,7 +331,7 @@ module shk_ist
               end
             endcase
             if ((opcode == OPCODE_SCAN && scan_bits == '0)
-                || (opcode == OPCODE_PLAY && play_words == '0)) begin
+                || (opcode == OPCODE_PLAY && (play_words == '0 || !lane_allowed))) begin
               stop = 1'b1;
               stop_error = IST_UNKNOWN_COMMAND;
             end
@@ -374,9 +397,9 @@ module shk_ist
             stop = 1'b1;
             stop_error = IST_READ_ERROR;
           end else begin
-            o_bus.valid = 1'b1;
+            play_word = 1'b1;
             count_nxt = count_r - 1'b1;
-            pop = high_half_r | last_count;
+            pop = both_lanes | high_half_r | last_count;
             if (last_count) begin
               cmd_nxt = CMD_HEADER;
             end
@@ -411,6 +434,7 @@ module shk_ist
     if (!i_rst_n) begin
       cmd_r <= CMD_IDLE;
       high_half_r <= 1'b0;
+      play_lanes_r <= 2'b01;
       bit_index_r <= '0;
       record_r <= 1'b0;
       mask_r <= '0;
@@ -430,7 +454,8 @@ module shk_ist
         record_r <= head[RECORD_BIT] & (opcode == OPCODE_SCAN);
         mask_r <= head[MASK_LSB+:NUM_CTRLS];
         lbist_r <= head[LBIST_BIT];
-      end else if (o_bus.valid) begin
+        play_lanes_r <= {lane != LANE_0, lane != LANE_1};
+      end else if (play_word && !both_lanes) begin
         high_half_r <= ~high_half_r;
       end
 
@@ -440,8 +465,8 @@ module shk_ist
         bit_index_r <= bit_index_r + 1'b1;
       end
 
-      if (o_bus.valid) begin
-        drain_r <= i_latency;
+      if (play_word) begin
+        drain_r <= drain_latency;
       end else if (drain_r != '0) begin
         drain_r <= drain_r - 1'b1;
       end
@@ -452,6 +477,15 @@ module shk_ist
     count_r <= count_nxt;
     shift_r <= shift_nxt;
   end
+
+  // LANES
+  // A PLAY on both lanes sends a whole payload word each cycle, bits 15:0 on lane 0 and 31:16 on
+  // lane 1. A single lane sends the halves in turn.
+  assign o_bus.valid = play_word & play_lanes_r[0];
+  assign o_bus.data = high_half_r ? head[AXI_DATA_W-1:BUS_WIDTH] : head[BUS_WIDTH-1:0];
+  assign o_bus1.valid = play_word & play_lanes_r[1];
+  assign o_bus1.data = (high_half_r | both_lanes) ? head[AXI_DATA_W-1:BUS_WIDTH]
+      : head[BUS_WIDTH-1:0];
 
   // RUN CONTROL
   logic busy_r;
@@ -617,6 +651,18 @@ module shk_ist
 
   a_tap_stops_bus : assert property (@(posedge clk) disable iff (!i_rst_n)
     i_tap_owner |=> !o_bus.valid);
+
+  a_lane1_parallel : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_bus1.valid |-> o_owner && (cmd_r == CMD_PLAY) && i_parallel);
+
+  a_tap_stops_lane1 : assert property (@(posedge clk) disable iff (!i_rst_n)
+    i_tap_owner |=> !o_bus1.valid);
+
+  a_both_lanes_together : assert property (@(posedge clk) disable iff (!i_rst_n)
+    both_lanes && (o_bus.valid || o_bus1.valid) |-> o_bus.valid && o_bus1.valid && pop);
+
+  a_drain_covers_lanes : assert property (@(posedge clk) disable iff (!i_rst_n)
+    play_word |=> drain_r >= $past(i_latency) && drain_r >= $past(i_latency1));
 
   a_capture_after_drain : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_scan.capture |-> drain_r == '0);

@@ -4,7 +4,8 @@ module shk_ist_fetch
 #(
   parameter  int unsigned DEPTH = 4,  // prefetch FIFO words
   parameter  int unsigned WINDOW = 32,  // words requested and not yet taken, at most 32
-  parameter  int unsigned BURST = 16,  // beats, a power of two
+  parameter  int unsigned BURST = 8,  // beats, a power of two
+  parameter  int unsigned MAX_OUTSTANDING = 4,  // bursts issued and not complete
   localparam int unsigned WORD_ADDR_W = AXI_ADDR_W - 2,
   localparam int unsigned PAGE_W = AXI_ADDR_W - 12,
   localparam int unsigned FILL_W = $clog2(WINDOW + 1),
@@ -48,7 +49,7 @@ module shk_ist_fetch
 
   localparam int unsigned BURST_W = $clog2(BURST + 1);
   localparam int unsigned BEAT_W = $clog2(BURST);
-  localparam int unsigned MAX_OUTSTANDING = 2;
+  localparam int unsigned OUTSTANDING_W = $clog2(MAX_OUTSTANDING + 1);
   localparam int unsigned ENTRY_W = AXI_DATA_W + 1;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [2:0] AXI_SIZE_WORD = 3'd2;
@@ -56,6 +57,10 @@ module shk_ist_fetch
 
   if (WINDOW < 2 * BURST || WINDOW > 32) begin : g_bad_window
     $error("shk_ist_fetch: WINDOW must hold two bursts and at most 32 words");
+  end
+
+  if (MAX_OUTSTANDING * BURST > WINDOW) begin : g_bad_outstanding
+    $error("shk_ist_fetch: the outstanding bursts must fit in WINDOW");
   end
 
   // ADDRESSES
@@ -75,7 +80,7 @@ module shk_ist_fetch
   // payload reaches it.
   logic arvalid_r;
   logic [BEAT_W-1:0] arlen_r;
-  logic [1:0] outstanding_r;
+  logic [OUTSTANDING_W-1:0] outstanding_r;
   logic [BURST_W-1:0] burst_words;
   logic page_used;
   logic issue;
@@ -103,7 +108,7 @@ module shk_ist_fetch
       end else if (ar_done) begin
         arvalid_r <= 1'b0;
       end
-      outstanding_r <= outstanding_r + 2'(ar_done) - 2'(r_last_done);
+      outstanding_r <= outstanding_r + OUTSTANDING_W'(ar_done) - OUTSTANDING_W'(r_last_done);
     end
   end
 
@@ -188,6 +193,9 @@ module shk_ist_fetch
 
   a_ar_burst_length : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_axi_arvalid |-> 32'(o_axi_arlen) < BURST);
+
+  a_ar_within_burst : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_axi_arvalid |-> 32'(o_axi_araddr[BEAT_W+1:2]) + 32'(o_axi_arlen) < BURST);
 
   a_reads_outstanding : assert property (@(posedge clk) disable iff (!i_rst_n)
     32'(outstanding_r) + 32'(arvalid_r) <= MAX_OUTSTANDING);

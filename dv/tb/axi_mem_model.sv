@@ -45,7 +45,8 @@ module shk_axi_mem_model (
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [3:0] CACHE_EXPECTED = 4'b0010;
   localparam int MAX_BEATS = 16;
-  localparam int MAX_READS = 2;
+  localparam int MAX_READS = 4;
+  localparam int READ_BLOCK = 32;  // bytes; no read burst crosses a block
   localparam int ERROR_PRINTS = 20;
 
   typedef struct {
@@ -310,6 +311,11 @@ module shk_axi_mem_model (
   function automatic void take_read_address();
     burst_t burst;
     check_address("read", arid, araddr, arlen, arsize, arburst, arcache, arprot);
+    if (!$isunknown(araddr) && !$isunknown(arlen)
+        && (araddr % READ_BLOCK) + 4 * (int'(arlen) + 1) > READ_BLOCK) begin
+      protocol_error($sformatf("a read burst at %h of %0d beats crosses %0d bytes", araddr,
+                               arlen + 1, READ_BLOCK));
+    end
     if (reads.size() >= MAX_READS) begin
       protocol_error($sformatf("a read burst at %h with %0d outstanding", araddr, reads.size()));
     end
