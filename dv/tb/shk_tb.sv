@@ -11,6 +11,7 @@ module shk_tb
     parameter bit AUTH_EN = 1'b1,
     parameter bit FBM_EN = 1'b1,
     parameter bit SCHED_EN = 1'b1,
+    parameter int unsigned BUS_SEGMENTS = 2,
     parameter int unsigned PIPE_STAGES = 0,
     parameter int unsigned FIFO_DEPTH = 8
 );
@@ -50,6 +51,10 @@ module shk_tb
   logic i_tbus_valid;
   logic [BUS_WIDTH-1:0] o_tbus_data;
   logic o_tbus_valid;
+  logic [BUS_WIDTH-1:0] i_tbus1_data = '0;
+  logic i_tbus1_valid = 1'b0;
+  logic [BUS_WIDTH-1:0] o_tbus1_data;
+  logic o_tbus1_valid;
 
   // CORES
   logic [NUM_NODES-1:0][CHANNELS-1:0] o_core_scan_in;
@@ -142,6 +147,7 @@ module shk_tb
       .AUTH_EN(AUTH_EN),
       .FBM_EN(FBM_EN),
       .SCHED_EN(SCHED_EN),
+      .BUS_SEGMENTS(BUS_SEGMENTS),
       .PIPE_STAGES(PIPE_STAGES),
       .FIFO_DEPTH(FIFO_DEPTH),
       .MEM_TABLE(TABLE)
