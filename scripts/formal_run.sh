@@ -25,6 +25,7 @@ proofs=(
   "lbist unbounded"
   "lbist_cover depth 70"
   "auth unbounded"
+  "pipe unbounded"
 )
 
 mkdir -p "$out" || exit 1
