@@ -971,7 +971,8 @@ Controller status segment
 
 A start while busy is ignored. A start is refused while the repair-chain SIB
 is open, while the loader owns the chain, or while the controller's
-``analysis_busy`` is 1.
+``analysis_busy`` is 1. With the scheduler on, an accepted start is first
+checked against the budget (see Power-budgeted scheduler).
 
 Fault FIFO configuration segment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1197,8 +1198,9 @@ The input register takes the word on pin pair 0 at the end of each cycle
 while the pin-bus enable is 1, and the sequencer's lane 0 word otherwise (a
 gap when the sequencer is not playing). The word then passes node 0 to node 7, with
 ``PIPE_STAGES`` registers between consecutive nodes, and the return register
-drives ``o_tbus_data`` and ``o_tbus_valid``. A selected node delays the bus by
-``NODE_LATENCY`` = 5 cycles, and a deselected node by 1. The pin-to-pin
+drives ``o_tbus_data`` and ``o_tbus_valid``. While fail entries go to the
+pins, the return register carries them instead (see Fail-bitmap upload). A
+selected node delays the bus by ``NODE_LATENCY`` = 5 cycles, and a deselected node by 1. The pin-to-pin
 latency is
 
 ``latency = 2 + 5 * (selected nodes) + (8 - selected nodes) + 7 * PIPE_STAGES``
@@ -1559,7 +1561,7 @@ System port and ready
 ~~~~~~~~~~~~~~~~~~~~~
 
 ``o_mem_ready`` is low while the memory is under test (its collar is enabled
-and its controller is busy), while the fuse load runs, while the chain SIB is
+and its controller is busy, but not during the scheduler's start check), while the fuse load runs, while the chain SIB is
 open, while the loader owns the chain, and during ``i_rst_n``. In a cycle in
 which ``o_mem_ready`` is high, the macro inputs follow ``i_sys_ce``,
 ``i_sys_we``, ``i_sys_addr`` and ``i_sys_wdata`` combinationally. In a cycle in
@@ -1608,9 +1610,10 @@ and it is inverted for ``r1`` and ``w1``. A write writes the expected data.
 A run without failures takes at most ``10 N + 64`` cycles per group for March
 C-, counted from the cycle of the first to the cycle of the last macro access
 of the group, both included. ``busy`` falls only after every record of the
-run is in the FIFO. Each
+run is in the FIFO and, for a diagnosed controller, every entry of the run has
+left (see Fail-bitmap upload). Each
 operation reaches each memory exactly once and in algorithm order, whatever
-pauses the fault FIFO causes.
+pauses the fault FIFO or a diagnosed controller's entry register causes.
 
 Fault records
 ~~~~~~~~~~~~~
@@ -2165,7 +2168,8 @@ between each pair of loads. Let the start command act at Update-DR in cycle
 - From cycle ``u + 1``, ``busy`` is 1 and the unit owns the core ports of the
   selected cores. Its outputs are low in that cycle.
 - Load ``k`` (k = 1 to ``N + 1``) shifts in cycles ``s_k`` to ``s_k + L - 1``,
-  with ``s_1 = u + 2``. In these cycles ``o_core_scan_en`` and
+  with ``s_1 = u + 2`` (later with the scheduler on, see Power-budgeted
+  scheduler). In these cycles ``o_core_scan_en`` and
   ``o_core_shift_en`` are high on every selected core. Let ``e_k = s_k + L``,
   the first cycle after the load.
 - After load ``k`` (k up to ``N``) comes the capture. From cycle ``e_k``,
@@ -2212,8 +2216,9 @@ A start while ``busy`` is 1 is ignored. A start is refused when ``cores`` is
 0, when ``seed`` is 0, or when any selected core's node has ``enable`` 1, has
 ``busy`` 1, or drives ``o_core_scan_en``, ``o_core_shift_en`` or
 ``o_core_capture_req`` high in the cycle of the start. The last case covers a
-node whose pattern set ended with an unacknowledged capture. A refused start
-sets ``refused`` and changes nothing else. An accepted start clears ``done``,
+node whose pattern set ended with an unacknowledged capture. With the
+scheduler on, a start is also refused when the run weighs more than the
+budget. A refused start sets ``refused`` and changes nothing else. An accepted start clears ``done``,
 ``refused``, ``overrun``, ``loads`` and every MISR.
 
 Core ports
@@ -2421,6 +2426,527 @@ With ``AUTH_EN`` = 0 the TAP is always open, AUTH acts as BYPASS,
 ``o_auth_nonce_req`` is 0, ``AUTH_STATUS`` reads 0 and ``AUTH_CTRL`` writes
 are ignored.
 
+Fail-bitmap upload
+------------------
+
+The fault records give the repair view of a failing read, which is not enough
+for failure analysis. In diagnosis mode every failing read of a diagnosed
+controller also becomes a 128-bit fail entry that leaves the block, either on
+the test-bus pins or through the sequencer's write channel into a buffer in
+system memory. The tester or software rebuilds each memory's bitmap from the
+entries. The records still go to the FIFO and the engine, so one run gives
+both the repair and the bitmap. The unit is configured and read through
+slots 83 and 84 of the setup network, and the memory target through APB.
+
+Fail entry
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 11:0
+     - ``sync``
+     - ``12'h5A3``
+   * - 13:12
+     - ``controller``
+     - Controller ``c``
+   * - 16:14
+     - ``slot``
+     - Memory slot ``j``, so the memory is ``8c + j``
+   * - 20:17
+     - ``element``
+     - March element of the failing read (0 to 15)
+   * - 23:21
+     - ``operation``
+     - Index of the failing read within its element (0 to 5)
+   * - 34:24
+     - ``row``
+     - Row of the read's address, also when a spare row serves it
+   * - 37:35
+     - ``column``
+     - Column of the read's address, its low ``log2(column mux)`` bits
+   * - 63:38
+     - 0
+     -
+   * - 127:64
+     - ``bits``
+     - Read data XOR expected data, bit ``b`` for I/O ``b``, 0 above the
+       memory's width
+
+The same packing goes to both targets. On the pins, word ``k`` (k = 0 to 7)
+of an entry is bits ``16k+15:16k``, word 0 first, so word 0 carries the sync
+field, the controller and the low two bits of the slot. In memory, beat ``k``
+(k = 0 to 3) of an entry's burst is bits ``32k+31:32k``.
+
+Entries
+~~~~~~~
+
+A read that yields a fault record (see Fault records) yields exactly one entry
+when its controller's ``diagnose`` bit is set in the cycle in which the
+controller moves the record into its FIFO. The entry has the record's slot and
+row. A read repeated by a hold is one read and gives one entry. The element,
+operation and column are those of the read that failed, at read latency 1 and
+2, whatever operations were issued between that read and the move into the
+FIFO.
+
+The entries of one memory leave in the order of its failing reads. Entries of
+different memories of a controller, and of different controllers, may
+interleave. With no limit reached and no entry dropped by the writer, every
+failing read of a diagnosed controller gives exactly one entry on the target.
+
+Configuration segment
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Description
+   * - 2:0
+     - ``diagnose``
+     - 0
+     - Bit ``c`` set: controller ``c`` is diagnosed.
+   * - 3
+     - ``target``
+     - 0
+     - 0 the pins, 1 the memory buffer
+   * - 19:4
+     - ``limit``
+     - 0
+     - Entries per diagnosis run, 0 for no limit
+
+A write of this segment (Update-DR with it in the path) starts a new diagnosis
+run. It clears ``uploaded``, ``dropped`` and the count of entries against the
+limit. The segment must be written only while every diagnosed controller is
+idle and ``empty`` is 1, before and after the write.
+
+Status segment
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - ``empty``
+     - No entry is in the unit: none is on its way from a controller, waiting
+       in an entry register or being sent.
+   * - 16:1
+     - ``uploaded``
+     - Entries that have left the unit in this diagnosis run, saturating at
+       65,535. An entry counts when its last word is on the pins, or when the
+       writer takes it, whether it writes or drops it.
+   * - 32:17
+     - ``dropped``
+     - Failing reads of diagnosed controllers past the limit in this
+       diagnosis run, saturating at 65,535.
+
+The segment has no command bits. After a run with neither count saturated,
+``uploaded + dropped`` is the number of failing reads of the diagnosed
+controllers.
+
+Limit
+~~~~~
+
+With ``limit`` 0 every failing read of a diagnosed controller gives an entry.
+Otherwise the first ``limit`` failing reads of the diagnosed controllers in the
+diagnosis run give entries, counted over the three controllers together, and
+every later one only increments ``dropped``. A read past the limit never waits
+for an entry register. When several controllers move failing reads into their
+FIFOs in one cycle and fewer entries remain below the limit than there are
+reads, the lower controller numbers get them. The count runs on across Marches
+until the configuration is written, so a tester that wants a limit per March
+writes the configuration before each start.
+
+Upload
+~~~~~~
+
+The unit has one entry register per controller. A diagnosed controller moves a
+failing read into its FIFO only when the FIFO has room and, for a read below
+the limit, its own entry register is free or is emptied in time. The other
+controllers do not affect this. One serializer takes the entries of the three
+registers in round-robin order, one whole entry at a time, to the target that
+``target`` selects, and an entry register is free again once its entry has
+left.
+
+**Pins** (``target`` 0). While ``diagnose`` is not 0, the return register
+carries the entries instead of the returned stream. ``o_tbus_valid`` is 1
+exactly in the eight consecutive cycles of each entry's words and 0 otherwise,
+with ``o_tbus_data`` 0. Entries follow each other with or without gaps
+between them, never inside one. The nodes keep receiving their input, so a
+pattern set may run at the same time, but nothing of the returned stream
+reaches the pins. The pins take no backpressure and nothing is dropped. An
+entry takes eight cycles, so one controller uploads one entry every 8 cycles,
+and with three controllers uploading each gets one out every 24 cycles. The
+tester counts valid words in groups of eight from the first valid word after
+the configuration write and checks each word 0 for the sync field. The
+returned words are unspecified while the configuration segment shifts and in
+the two cycles after its Update-DR.
+
+**Memory** (``target`` 1). The returned stream reaches the pins as usual. The
+diagnosis writer in the sequencer takes each entry and writes it into the
+buffer that APB gives (see Diagnosis writer).
+
+Diagnosis writer
+~~~~~~~~~~~~~~~~
+
+The writer takes an entry from the unit whenever it has no write of its own in
+flight, so at most one entry is in flight. It writes the entry when
+``FBM_CTRL.enable`` is 1, ``IST_CTRL.lock`` is 0 and ``FBM_WRITTEN`` is below
+``FBM_SIZE``. Otherwise it drops it at once. A written entry goes to
+``FBM_BASE + 16 * FBM_WRITTEN`` as one burst of four beats (``len`` 3), with
+all strobes set, ID 0, ``size`` 2, ``burst`` INCR, ``cache`` ``4'b0010`` and
+``prot`` ``3'b000``. The base is 16-byte aligned, so no burst crosses a 4 KB
+boundary, while the buffer itself may. ``FBM_WRITTEN`` counts the entry when
+its OKAY response arrives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Written with an OKAY response
+     - ``FBM_WRITTEN`` increments.
+   * - Taken with ``FBM_WRITTEN`` equal to ``FBM_SIZE`` (buffer full), enable 1
+       and lock 0
+     - Dropped. ``FBM_DROPPED`` increments and ``overflow`` is set.
+   * - Taken with enable 0 or lock 1
+     - Dropped. ``FBM_DROPPED`` increments.
+   * - Written with an error response (SLVERR or DECERR)
+     - Dropped. ``FBM_DROPPED`` increments, ``error`` is set and enable
+       clears, so every later entry is dropped.
+
+A write of ``FBM_CTRL`` with bit 0 set clears ``FBM_WRITTEN``,
+``FBM_DROPPED``, ``overflow`` and ``error``, so the next entry goes to the
+base. ``FBM_DROPPED`` saturates at 65,535. A size of 0 drops every entry with
+``overflow``. ``FBM_STATUS.busy`` is 1 from the cycle after the writer takes an
+entry that it writes until the cycle in which its response arrives.
+``FBM_STATUS.empty`` is the unit's ``empty``. Every entry that the writer takes
+counts once, in ``FBM_WRITTEN`` or ``FBM_DROPPED``. Software writes
+``FBM_BASE`` and ``FBM_SIZE`` only while enable and ``busy`` are 0.
+
+The writer and the result block share the write channels burst by burst. A
+burst's address and its four data beats go out before the other's next burst,
+and when both wait they take turns, so an entry waits for at most one result
+burst. Responses return in order, and each goes to the burst it answers. An
+error response to an entry's burst does not end the sequence, and one to a
+result burst ends the run with error 2 and does not affect the writer.
+
+The writer works whether or not a sequence runs. A start, the end of a run,
+an abort, a TAP preemption and a WAIT_DONE timeout do not affect it. With
+``IST_EN`` = 0 there is no writer. Every memory-target entry is then dropped
+at once and counted in ``FBM_DROPPED``, ``FBM_CTRL.enable`` reads 0,
+``FBM_WRITTEN`` stays 0 and a write of ``FBM_CTRL`` with bit 0 set still
+clears ``FBM_DROPPED``.
+
+End of a diagnosed run
+~~~~~~~~~~~~~~~~~~~~~~
+
+A diagnosed controller's ``busy`` falls only after every entry of its run has
+left the unit on the pins, or has been taken by the writer and, if written,
+has its write response. Reads past the limit do not delay it. ``done``,
+``bist_done`` and WAIT_DONE therefore need no new rule, and a program that
+reads the buffer after WAIT_DONE finds every entry of the run.
+
+Holds and run time
+~~~~~~~~~~~~~~~~~~
+
+A failing read that waits for its entry register pauses the March as a full
+FIFO does, and the pause never changes the sequence of accesses. On the pins a
+failing read that the FIFO could take waits at most 23 cycles for its entry
+register. With the memory target it waits until the writer has taken at most
+three more entries, each after one burst and its response, and at most one
+result burst before each. A diagnosed March therefore never holds without
+bound while the write channel answers.
+
+The ``10 N + 64`` bound applies to a run without failures. A diagnosed run
+with failing reads takes longer, about 8 cycles more per entry on the pins
+with one controller uploading and 24 with three, and a WAIT_DONE timeout
+must allow for the upload.
+
+Resets
+~~~~~~
+
+``i_rst_n`` clears the configuration, the counts, every entry register and the
+serializer, and the writer's registers. An entry that was being sent is cut
+off. ``i_trst_n``, Test-Logic-Reset and a change of master of the setup
+network do not affect the unit or the writer.
+
+Build without the fail-bitmap upload
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``FBM_EN`` = 0 slots 83 and 84 remain in the path as SIBs that capture 0
+and never open. Failing reads give fault records only, the return register
+always carries the returned stream, and ``BUILD.fbm_en`` reads 0. The
+writer's registers remain, no entry reaches them and ``FBM_STATUS.empty``
+reads 1.
+
+Power-budgeted scheduler
+------------------------
+
+The supply grid limits how many memories and cores can be under test at once.
+With the scheduler on, each March group and each logic BIST run starts only
+when its weight fits in a budget, and the grid never carries more than the
+budget allows. The scheduler has four requesters: controllers 0, 1 and 2 and
+the logic BIST. In every mask below, bits 0 to 2 are the controllers and bit 3
+is the logic BIST. It is configured and read through slots 85 and 86 of the
+setup network, and ``SCHED_STATUS`` shows the status fields to software.
+
+Configuration segment
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Description
+   * - 4m+3:4m
+     - ``collar_weight[m]``
+     - 0
+     - Weight of collar ``m`` (m = 0 to 23, so controller ``m / 8``, slot
+       ``m % 8``)
+   * - 96+4n+3:96+4n
+     - ``core_weight[n]``
+     - 0
+     - Weight of core ``n`` (n = 0 to 7) in a logic BIST run
+   * - 136:128
+     - ``budget``
+     - 0
+     - The largest running total allowed
+   * - 137
+     - ``enable``
+     - 0
+     - 1 schedules every request against the budget. 0 grants every request
+       at once.
+
+Status segment
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - ``cancel``
+     - Command. A 1 at Update-DR cancels a logic BIST run that waits (below).
+   * - 9:1
+     - ``total``
+     - The running total, the sum of the granted weights not yet released.
+   * - 13:10
+     - ``waiting``
+     - Requesters with a request not yet granted.
+   * - 17:14
+     - ``running``
+     - Requesters holding a grant, not yet released.
+   * - 21:18
+     - ``refused``
+     - Requesters whose last start was refused for its weight.
+
+Weights
+~~~~~~~
+
+A weight is 0 to 15 in any unit the integrator chooses. The weight of a March
+group is the sum of the weights of the controller's collars that have
+``enable`` 1 and that group number. The weight of a logic BIST run is the sum
+of the weights of the cores in ``cores``. Either sum is 0 to 120, and a weight
+of 0 always fits. The scheduler reads the weights, the budget and the enable
+when it uses them, because the configuration is written only while nothing
+waits or runs.
+
+Start check
+~~~~~~~~~~~
+
+With ``enable`` 1, a start is refused when the March group or the logic BIST
+run that it would make weighs more than the budget. A refused start sets
+``refused`` in the unit's status and its bit in the scheduler's ``refused``
+mask, and changes nothing else. A run therefore never stops part-way for the
+budget. With ``enable`` 0 no start is checked and starts behave as in release
+1.1.
+
+A controller checks one group number a cycle. Let its start command act at
+Update-DR in cycle ``u``, with the controller idle and the start not refused
+for the release 1.1 reasons (see Controller status segment), which are
+checked in cycle ``u`` as before. Then:
+
+- In cycles ``u + 1`` to ``u + 8`` the controller checks groups 0 to 7, group
+  ``g`` in cycle ``u + 1 + g``. Groups without an enabled collar weigh 0.
+  During these cycles ``busy`` reads 1, ``done`` and ``refused`` read 0, and a
+  further start is ignored. The memories stay ready for the system,
+  ``analysis_busy`` stays 0 and no analysis test starts.
+- If any group weighs more than the budget, the start is refused at the end
+  of cycle ``u + 8``. From cycle ``u + 9`` ``busy`` is 0, ``refused`` is 1 and
+  ``done``, ``fail`` and ``group`` hold their values from before the command.
+  ``bist_done`` is not set.
+- Otherwise the start is accepted at the end of cycle ``u + 8``, and the run
+  goes on exactly as a release 1.1 run whose start acted in cycle ``u + 8``,
+  except that each group waits for its grant.
+
+Because ``busy`` is 1 from cycle ``u + 1``, WAIT_DONE cannot pass during the
+check. The logic BIST is checked in the cycle of its start, with the other
+refusal reasons (see Start and refusal), so a refused logic BIST start
+behaves exactly as in release 1.1.
+
+The ``refused`` mask bit of a controller clears when a start command acts on
+the idle controller and is set when the start is refused for weight at the end
+of its check. The logic BIST's bit takes the result of the weight check at
+every start that is not ignored, so it is 1 after a start whose run weighs more
+than the budget, whatever other reason also refused it. A start that is
+ignored, and a cancel, leave the mask as it is.
+
+Requests and grants
+~~~~~~~~~~~~~~~~~~~
+
+A controller requests a grant before each group, and the logic BIST requests
+one for its run. Each requester has at most one request or grant at a time.
+
+- A controller makes its first request two cycles after its start is
+  accepted (cycle ``u + 10`` with ``enable`` 1, ``u + 2`` with ``enable`` 0),
+  and the request for each later group in the cycle after the last macro
+  access of the group before. Let ``G`` be the cycle of the grant. The group's
+  first macro access is in cycle ``G + 2``, or later if the fault FIFO pauses
+  the controller.
+- The logic BIST requests after an accepted start, in cycle ``u + 10`` with
+  ``enable`` 1 and in cycle ``u + 1`` with ``enable`` 0, ``u`` being the
+  cycle of its start. A controller started by the same Update-DR makes its
+  first request in the same cycle. From cycle ``u + 1`` until its grant the
+  logic BIST is busy, owns its cores and holds their control outputs low.
+  Load 1 starts in cycle ``s_1 = G + 1``, and the run-time formula of the
+  logic BIST gains ``G - u - 1`` cycles.
+
+With ``enable`` 1, a request made in cycle ``t`` waits from cycle ``t + 1``
+(its ``waiting`` bit reads 1). Waiting requests are kept in the order in
+which they were made, and requests made in one cycle in the order controller
+0, 1, 2, logic BIST. In each cycle only the first waiting request can be
+granted, and it is granted when ``total + weight <= budget`` with the
+``total`` of that cycle. So at most one request is granted a cycle, the first
+grant comes in cycle ``t + 1`` at the earliest, and a waiting request that does
+not fit holds back every request behind it, whatever their weights.
+
+With ``enable`` 0, every request is granted in the cycle in which it is made,
+several in one cycle if need be. Every cycle count of release 1.1 then holds,
+for March runs and for logic BIST runs alike.
+
+A grant stores the request's weight for its requester. The requester's
+``running`` bit reads 1 from cycle ``G + 1`` until the release, and ``total``
+is the sum of the stored weights of the running requesters. This holds for
+both values of ``enable``.
+
+Release
+~~~~~~~
+
+A controller releases the weight of a group when the group's last macro
+access is issued. For a last access in cycle ``x``, the ``running`` bit and
+``total`` drop in cycle ``x + 2``. The logic BIST releases the weight of a run
+when the run ends, and the ``running`` bit and ``total`` drop in the cycle in
+which its ``busy`` falls, whether the run completed or ended with overrun. A
+grant in the cycle before the drop still sees the higher total. Each grant is
+released exactly once, and the total never depends on configuration written
+after the grant.
+
+Timing with a budget that never binds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``enable`` 1 and a budget at least the sum of every weight in use, the
+first waiting request is granted in every cycle. A request made in cycle
+``t`` is then granted in cycle ``t + 1 + a``, where ``a`` is the number of
+requests ahead of it that are still waiting in cycle ``t + 1``. One Update-DR
+that starts the three controllers and the logic BIST gives four requests in
+cycle ``u + 10``, granted in cycles ``u + 11`` to ``u + 14``, and no grant
+comes more than four cycles after its request. The wait lies between groups,
+so the ``10 N + 64`` bound of a March C- group still holds.
+
+.. list-table:: Cycles after a start at Update-DR in cycle ``u``, nothing failing
+   :header-rows: 1
+
+   * - Event
+     - ``enable`` 0
+     - ``enable`` 1
+   * - Controller ``busy`` rises
+     - ``u + 1``
+     - ``u + 1``
+   * - Controller start accepted or refused for weight (end of cycle)
+     - ``u``
+     - ``u + 8``
+   * - First request of a controller
+     - ``u + 2``
+     - ``u + 10``
+   * - Request of the logic BIST
+     - ``u + 1``
+     - ``u + 10``
+   * - Grant ``G``
+     - the request's cycle
+     - the request's cycle + 1 at the earliest
+   * - First macro access of a group
+     - ``G + 2``
+     - ``G + 2``
+   * - First shift of a logic BIST run
+     - ``G + 1``
+     - ``G + 1``
+
+Cancel
+~~~~~~
+
+A cancel ends a logic BIST run that is busy and not yet granted. It comes from
+the ``cancel`` command bit at Update-DR, or from a write of 1 to
+``SCHED_CTRL.cancel``, which acts in the cycle after the write's access phase.
+A cancel that acts in cycle ``c`` withdraws the request, if one was made, and
+from cycle ``c + 1`` the logic BIST has ``busy`` 0, ``refused`` 1 and
+``done`` 0, every core is back with its node, and ``lbist_done`` is set. The
+overrun bits, ``loads`` and the signatures keep the values that the accepted
+start gave them (all 0). A WAIT_DONE that selects the logic BIST does not pass
+after a cancel.
+
+A cancel in the cycle of the logic BIST's grant has no effect, and neither has
+a cancel while the logic BIST is idle or running. Controllers' requests cannot
+be cancelled.
+
+Progress
+~~~~~~~~
+
+Every weight fits in the budget on its own, because the start check has
+refused the others. The first waiting request is therefore granted at the
+latest in the first cycle in which nothing is running. If every grant is
+released within ``D`` cycles (from ``G`` to the cycle in which its ``running``
+bit drops), a request is granted within ``3 D + 1`` cycles of being made,
+because at most three tests can be granted before it.
+
+A March group releases its weight within a bounded time as long as its fault
+FIFO drains, which the analysis engine always does and which a fail log does
+when it is popped. A logic BIST run ends within its window rule. A log-only
+group whose FIFO is full and never popped holds its weight for ever, and
+requests behind it wait. A waiting logic BIST run can then be cancelled.
+
+Resets and configuration changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``i_rst_n`` clears the configuration, every request, grant and mask, and ends
+every run. ``i_trst_n`` does not affect the scheduler.
+
+Configuration written while any request waits or any requester runs is not
+allowed, and its effect on the scheduler is unspecified. The ``total`` stays
+the sum of the stored weights, so it never goes below 0, and nothing outside
+the scheduler and the waiting requesters is affected.
+
+Build without the scheduler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``SCHED_EN`` = 0 slots 85 and 86 stay in the path as SIBs that capture 0
+and never open. Every request is granted in the cycle in which it is made, no
+start is checked, ``SCHED_STATUS`` reads 0 and ``SCHED_CTRL`` writes are
+ignored.
+
+
 APB registers
 -------------
 
@@ -2622,6 +3148,31 @@ Contention
      - Refused, ``refused`` set.
    * - Logic BIST start while a run is busy
      - Ignored.
+   * - Requests of several requesters made in one cycle, ``enable`` 1
+     - Granted one a cycle, from the next cycle, in the order controller 0,
+       1, 2, logic BIST, each when it fits.
+   * - Release and grant in one cycle
+     - The grant is decided on the total before the release. Both act at the
+       end of the cycle.
+   * - A controller's release of one group and its request for the next in
+       one cycle
+     - Both act. The request waits like any other.
+   * - Cancel in the cycle of the logic BIST's grant
+     - The grant wins. The run goes on and the cancel has no effect.
+   * - Cancel while the logic BIST is idle or running, or from APB and the
+       status segment in one cycle
+     - No effect, or one cancel.
+   * - Start refused for weight while other requests wait
+     - Refused, ``refused`` and the mask bit set. The waiting requests and
+       their order do not change.
+   * - Light request made after a waiting heavy one that does not fit
+     - It waits behind the heavy one, whatever its weight.
+   * - Scheduler configuration written while a request waits or a requester
+       runs
+     - Not allowed. Its effect on the scheduler is unspecified, and the total
+       never goes below 0.
+   * - Controller start while its start check runs
+     - Ignored.
    * - Node enabled while the logic BIST owns its core
      - The node's outputs do not reach the core, and its status and returned
        words are unspecified. The run is not affected.
@@ -2647,6 +3198,33 @@ Contention
    * - New challenge in the cycle in which a pending nonce is offered
      - That nonce is not taken. The request stays high from the next cycle
        and takes the next nonce offered.
+   * - Failing reads of several diagnosed controllers moved into their FIFOs
+       in the cycle in which the limit is reached
+     - The lower controller numbers get the entries left below the limit.
+       The other reads increment ``dropped`` and give no entry.
+   * - Limit 0
+     - No limit. Every failing read of a diagnosed controller gives an entry.
+   * - Fault FIFO full while a diagnosed controller's entry waits
+     - The failing read waits for both. The March pauses as needed.
+   * - Error response to an entry's burst while result-block bursts share the
+       write channel
+     - ``error`` is set and enable clears. The entry and every later one are
+       dropped. The sequence and its result block go on.
+   * - Error response to a result burst while the writer works
+     - The run ends with error 2. The writer is not affected.
+   * - Fail-bitmap configuration written (target, ``diagnose`` or ``limit``
+       changed) while a diagnosed controller is busy or ``empty`` is 0
+     - Not allowed. The entries and counts of that run are unspecified. Every
+       entry still leaves within its bound, and the March, its records and
+       the engines are not affected.
+   * - ``FBM_CTRL`` written with enable 0 while ``FBM_STATUS.busy`` is 1
+     - The entry in flight completes and counts. Later entries are dropped.
+   * - TAP preemption, end of a sequence or sequencer lock while the writer
+       works
+     - The writer goes on. With the lock set, entries taken from then on are
+       dropped.
+   * - ``i_trst_n`` or Test-Logic-Reset during an upload
+     - No effect. The entry in progress completes.
    * - Bus segment slot written while a node is busy, a PLAY runs or a valid
        word is on the bus
      - Not allowed. The words on the bus, the returned streams and the
