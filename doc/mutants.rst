@@ -33,8 +33,8 @@ line is gone.
    "M003", "cfg", "rtl/shk_cfg_seg.sv:26", "shift_nxt = (shift_r & ~RO_MASK) | (i_ro_value & RO_MASK);", "shift_nxt = (shift_r & ~RO_MASK) | (i_ro_value | RO_MASK);", "setup_readback", "killed"
    "M004", "cfg", "rtl/shk_cfg_seg.sv:27", "end else if (i_sel && i_scan_ctl.shift) begin", "end else if (!(i_sel && i_scan_ctl.shift)) begin", "setup_readback", "killed"
    "M005", "cfg", "rtl/shk_cfg_sib.sv:31", "open_r <= 1'b0;", "open_r <= 1'b1;", "setup_readback", "killed"
-   "M006", "pipe", "rtl/shk_pipe.sv:96", "if (i_node_enable[n]) latency = latency + LATENCY_W'(SELECT_EXTRA);", "if (!(i_node_enable[n])) latency = latency + LATENCY_W'(SELECT_EXTRA);", "net_bypass_latency", "killed"
-   "M007", "pipe", "rtl/shk_pipe.sv:34", "in_r.valid <= 1'b0;", "in_r.valid <= 1'b1;", "net_bypass_latency", "killed"
+   "M006", "pipe", "rtl/shk_pipe.sv:230", "if (i_node_enable[n]) latency = latency + LATENCY_W'(SELECT_EXTRA);", "if (!(i_node_enable[n])) latency = latency + LATENCY_W'(SELECT_EXTRA);", "net_bypass_latency", "killed"
+   "M007", "pipe", "rtl/shk_pipe.sv:110", "in_r.valid <= 1'b0;", "in_r.valid <= 1'b1;", "net_bypass_latency", "killed"
    "M008", "node", "rtl/shk_node.sv:282", "end else if (request_r && (wait_r != cfg.window)) begin", "end else if (request_r || (wait_r != cfg.window)) begin", "net_capture_late", "killed"
    "M009", "node", "rtl/shk_node.sv:335", "shift_r <= 1'b0;", "shift_r <= 1'b1;", "net_six_nodes", "killed"
    "M010", "node", "rtl/shk_node.sv:151", "assign take = i_bus.valid && cfg.enable && !framing_r;", "assign take = i_bus.valid && cfg.enable || !framing_r;", "net_six_nodes", "killed"
@@ -49,16 +49,16 @@ line is gone.
    "M020", "col", "rtl/shk_col.sv:250", "inside_r <= 1'b0;", "inside_r <= 1'b1;", "mem_reset_lat2", "killed"
    "M021", "bira", "rtl/shk_bira.sv:158", "captured_valid_r <= 1'b0;", "captured_valid_r <= 1'b1;", "proof", "equivalent"
    "M024", "bira", "rtl/shk_bira_fifo.sv:77", ".i_re(1'b1),", ".i_re(1'b0),", "mem_faillog_drain", "killed"
-   "M025", "ist", "rtl/shk_ist.sv:445", "end else if (drain_r != '0) begin", "end else if (drain_r == '0) begin", "ist_play_stream", "killed"
+   "M025", "ist", "rtl/shk_ist.sv:470", "end else if (drain_r != '0) begin", "end else if (drain_r == '0) begin", "ist_play_stream", "killed"
    "M026", "ist", "rtl/shk_ist_fifo.sv:39", "assign o_head_valid = (count_r != '0) & ~fresh_r;", "assign o_head_valid = (count_r != '0) & fresh_r;", "ist_play_stream", "killed"
-   "M027", "ist", "rtl/shk_ist_fetch.sv:89", "& (32'(window_r) + 32'(burst_words) <= WINDOW);", "| (32'(window_r) + 32'(burst_words) <= WINDOW);", "ist_play_stream", "killed"
-   "M028", "regs", "rtl/shk_regs.sv:327", "start_r <= 1'b0;", "start_r <= 1'b1;", "ist_regs", "killed"
+   "M027", "ist", "rtl/shk_ist_fetch.sv:94", "& (32'(window_r) + 32'(burst_words) <= WINDOW);", "| (32'(window_r) + 32'(burst_words) <= WINDOW);", "ist_play_stream", "killed"
+   "M028", "regs", "rtl/shk_regs.sv:336", "start_r <= 1'b0;", "start_r <= 1'b1;", "ist_regs", "killed"
    "M030", "rep", "rtl/shk_rep_prog.sv:311", "if (ptr_r == FUSE_END) begin", "if (!(ptr_r == FUSE_END)) begin", "fuse_verify_program", "killed"
    "M031", "rep", "rtl/shk_rep_prog.sv:165", "assign is_start = (encode_r == ENC_HEAD) & (count_r == '0);", "assign is_start = (encode_r == ENC_HEAD) | (count_r == '0);", "fuse_verify_program", "killed"
    "M032", "rep", "rtl/shk_rep_prog.sv:168", "assign o_walk_step = go & (encode_r == ENC_BODY);", "assign o_walk_step = go | (encode_r == ENC_BODY);", "fuse_verify_program", "killed"
    "M033", "rep", "rtl/shk_rep_parse.sv:155", "failed = 1'b1;", "failed = 1'b0;", "fuse_load_error", "killed"
    "M034", "bira_engine", "rtl/shk_bira_candidate.sv:80", "assign io_shortage = ((first_open | last_open) & (&i_value.io_en))", "assign io_shortage = ((first_open | last_open) | (&i_value.io_en))", "engine_random", "killed"
-   "M035", "lbist", "rtl/shk_top.sv:473", "assign start_block[c] = chain_busy | analysis_busy[c];", "assign start_block[c] = chain_busy & analysis_busy[c];", "mem_chain_lock", "killed"
+   "M035", "lbist", "rtl/shk_top.sv:516", "assign start_block[c] = chain_busy | analysis_busy[c];", "assign start_block[c] = chain_busy & analysis_busy[c];", "mem_chain_lock", "killed"
    "M036", "lbist", "rtl/shk_lbist.sv:315", "end else if (compact) begin", "end else if (!(compact)) begin", "lbist_signatures", "killed"
    "M037", "lbist", "rtl/shk_lbist.sv:165", "assign overrun_end = timeout && !load_next;", "assign overrun_end = timeout && load_next;", "lbist_overrun", "killed"
    "M038", "lbist", "rtl/shk_lbist.sv:236", "last_load_r <= 1'b0;", "last_load_r <= 1'b1;", "proof", "equivalent"

@@ -219,29 +219,29 @@ module shk_pipe
 
   // LATENCY
   // Recomputed every cycle from the node enables and the mode, so it needs no reset.
-  logic [LATENCY_W-1:0] serial_latency;
+  logic [LATENCY_W-1:0] latency;
   logic [LATENCY_W-1:0] segment0_latency;
   logic [LATENCY_W-1:0] segment1_latency;
   logic [LATENCY_W-1:0] latency_r;
 
   always_comb begin
-    serial_latency = LATENCY_W'(FIXED_LATENCY);
+    latency = LATENCY_W'(FIXED_LATENCY);
+    for (int n = 0; n < NUM_NODES; n++) begin
+      if (i_node_enable[n]) latency = latency + LATENCY_W'(SELECT_EXTRA);
+    end
+  end
+
+  always_comb begin
     segment0_latency = LATENCY_W'(SEGMENT_FIXED_LATENCY);
     segment1_latency = LATENCY_W'(SEGMENT_FIXED_LATENCY);
-    for (int n = 0; n < NUM_NODES; n++) begin
-      if (i_node_enable[n]) begin
-        serial_latency = serial_latency + LATENCY_W'(SELECT_EXTRA);
-        if (n < SEGMENT_NODES) begin
-          segment0_latency = segment0_latency + LATENCY_W'(SELECT_EXTRA);
-        end else begin
-          segment1_latency = segment1_latency + LATENCY_W'(SELECT_EXTRA);
-        end
-      end
+    for (int n = 0; n < SEGMENT_NODES; n++) begin
+      if (i_node_enable[n]) segment0_latency = segment0_latency + LATENCY_W'(SELECT_EXTRA);
+      if (i_node_enable[FIRST1+n]) segment1_latency = segment1_latency + LATENCY_W'(SELECT_EXTRA);
     end
   end
 
   always_ff @(posedge clk) begin
-    latency_r <= parallel ? segment0_latency : serial_latency;
+    latency_r <= parallel ? segment0_latency : latency;
     latency1_r <= parallel ? segment1_latency : '0;
   end
 
