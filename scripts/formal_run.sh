@@ -26,6 +26,8 @@ proofs=(
   "lbist_cover depth 70"
   "auth unbounded"
   "pipe unbounded"
+  "mutant_m043 unbounded"
+  "mutant_m045 unbounded"
 )
 
 mkdir -p "$out" || exit 1
