@@ -25,7 +25,7 @@ proofs=(
   "lbist unbounded"
   "lbist_cover depth 70"
   "auth unbounded"
-  "pipe unbounded"
+  "seg unbounded"
   "mutant_m043 unbounded"
   "mutant_m045 unbounded"
 )

@@ -8,11 +8,11 @@ abc pdr
 # The proof takes no implications, so the concurrent assertions are cut from the copies.
 ! for file in shk_cfg_seg shk_pipe; do sed '/^  \/\/ ASSERTIONS$/,/^endmodule/{/^endmodule/!d}' $file.sv > cut_$file.sv; done
 ! test "$(grep -c 'assert property' cut_shk_pipe.sv)" = 0
-read_slang --top pipe_harness shk_pkg.sv cut_shk_cfg_seg.sv cut_shk_pipe.sv pipe_harness.sv
-prep -top pipe_harness
+read_slang --top seg_harness shk_pkg.sv cut_shk_cfg_seg.sv cut_shk_pipe.sv seg_harness.sv
+prep -top seg_harness
 
 [files]
 ../rtl/shk_pkg.sv
 ../rtl/shk_cfg_seg.sv
 ../rtl/shk_pipe.sv
-pipe_harness.sv
+seg_harness.sv

@@ -1,5 +1,5 @@
 // Lane routing of the two bus segments, with free pins, lanes, node outputs and slot scans.
-module pipe_harness
+module seg_harness
   import shk_pkg::*;
 (
   input logic clk,
