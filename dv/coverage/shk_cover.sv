@@ -369,6 +369,52 @@ module shk_ist_cover (
 
 endmodule
 
+// BUS SEGMENTS
+module shk_seg_ist_cover (
+    input logic clk,
+    input logic i_rst_n,
+    input logic lane0_valid,
+    input logic lane1_valid,
+    input logic scan_drain,  // a SCAN waits for the bus to drain
+    input logic latencies_differ,
+    input logic lane_refused  // a PLAY header whose lane field the mode does not allow
+);
+
+  cover_seg_two_lane_word :
+  cover property (@(posedge clk) disable iff (!i_rst_n) lane0_valid && lane1_valid);
+  cover_seg_lane1_only :
+  cover property (@(posedge clk) disable iff (!i_rst_n) lane1_valid && !lane0_valid);
+  cover_seg_scan_after_two_lanes :
+  cover property (@(posedge clk) disable iff (!i_rst_n) scan_drain && latencies_differ);
+  cover_seg_lane_refused :
+  cover property (@(posedge clk) disable iff (!i_rst_n) lane_refused);
+
+endmodule
+
+module shk_seg_pipe_cover
+  import shk_pkg::*;
+(
+    input logic clk,
+    input logic i_rst_n,
+    input logic o_parallel,
+    input logic i_pinbus_en,
+    input bus_word_t i_tbus,
+    input bus_word_t i_tbus1,
+    input bus_word_t o_tbus1
+);
+
+  cover_seg_parallel_on :
+  cover property (@(posedge clk) disable iff (!i_rst_n) $rose(o_parallel));
+  cover_seg_parallel_off :
+  cover property (@(posedge clk) disable iff (!i_rst_n) $fell(o_parallel));
+  cover_seg_both_pins :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  o_parallel && i_pinbus_en && i_tbus.valid && i_tbus1.valid);
+  cover_seg_pair1_return :
+  cover property (@(posedge clk) disable iff (!i_rst_n) o_tbus1.valid);
+
+endmodule
+
 // LOGIC BIST
 module shk_lbist_cover
   import shk_pkg::*;
@@ -536,6 +582,17 @@ bind shk_ist shk_ist_cover u_ist_cover (
     .lbist_ready(lbist_ready),
     .wait_ready(wait_ready)
 );
+bind shk_ist shk_seg_ist_cover u_seg_ist_cover (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .lane0_valid(o_bus.valid),
+    .lane1_valid(o_bus1.valid),
+    .scan_drain(cmd_r == CMD_SCAN_CAPTURE && drain_r != '0),
+    .latencies_differ(i_latency1 != '0 && i_latency1 != i_latency),
+    .lane_refused(cmd_r == CMD_HEADER && head_valid && !head_error && opcode == OPCODE_PLAY
+                  && !lane_allowed)
+);
+bind shk_pipe shk_seg_pipe_cover u_seg_pipe_cover (.*);
 bind shk_lbist shk_lbist_cover u_lbist_cover (
     .clk(clk),
     .i_rst_n(i_rst_n),
