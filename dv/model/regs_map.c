@@ -60,7 +60,19 @@ static const field_entry_t fields[] = {
 #ifdef SHK_BUILD_AUTH_EN_SHIFT
     FIELD("BUILD.auth_en", SHK_BUILD_AUTH_EN),
 #endif
+#ifdef SHK_BUILD_FBM_EN_SHIFT
+    FIELD("BUILD.fbm_en", SHK_BUILD_FBM_EN),
+#endif
+#ifdef SHK_BUILD_SCHED_EN_SHIFT
+    FIELD("BUILD.sched_en", SHK_BUILD_SCHED_EN),
+#endif
+#ifdef SHK_BUILD_SEGMENTS_SHIFT
+    FIELD("BUILD.segments", SHK_BUILD_SEGMENTS),
+#endif
     FIELD("BUILD.latency", SHK_BUILD_LATENCY),
+#ifdef SHK_BUILD_LATENCY1_SHIFT
+    FIELD("BUILD.latency1", SHK_BUILD_LATENCY1),
+#endif
     FIELD("IST_CTRL.start", SHK_IST_CTRL_START),
     FIELD("IST_CTRL.lock", SHK_IST_CTRL_LOCK),
     FIELD("IST_STATUS.busy", SHK_IST_STATUS_BUSY),
