@@ -17,9 +17,10 @@ known issues at the end list what is still open.
          shk_auth --lock-->      |         ^
   APB4 --> shk_regs              |         | (sequencer scans)
   AXI4 <-- shk_ist --------------+---------+
-                    \ bus words
-  tbus pins ------> shk_pipe in --> node0 --> node1 --> ... --> node7 --> shk_pipe return --> tbus pins
-                                      |core0    |core1            |core7
+                    \ bus words, lanes 0 and 1
+  pin pair 0 --> shk_pipe in0 --> node0 .. node3 --serial--> node4 .. node7 --> return0 --> pin pair 0
+  pin pair 1 --> shk_pipe in1 -------- parallel ------------^      (parallel: node3 --> return0,
+                                   |core0 .. |core3          |core4 .. |core7     node7 --> return1 --> pin pair 1)
 
   shk_mbc[0..2] --ops--> shk_col x8 each --> macro ports
         ^ hold             | fault records
@@ -61,6 +62,12 @@ test per group also under Verilator.
   capture handshake with window and overrun, framing errors, one-stage bypass
   when deselected, and the reported pin-to-pin latency, with `PIPE_STAGES` 0
   to 2.
+- **Bus segments.** Nodes 0 to 3 and 4 to 7 form two segments. In serial
+  mode, after reset, segment 1 follows segment 0 and every stream and latency
+  is that of the single bus. In parallel mode each segment takes its own pin
+  pair or sequencer lane and returns on its own pin pair, segment 1 with its
+  own geometry from the bus segment slot, and each segment's latency is
+  reported.
 - **Memory test.** Three March controllers with 16-element microcode resetting
   to March C-, address order, four backgrounds, fast-row and fast-column
   scrambling with an XOR mask, and groups. Collars with the test mux, read
@@ -100,15 +107,18 @@ test per group also under Verilator.
   three failures until reset, and relock by AUTH or APB, which clears the
   pin-bus enable. Neither the key nor the cipher state reaches TDO or APB.
 - **In-system sequencer.** SCAN, PLAY, WAIT, WAIT_DONE and END fetched over
-  AXI4 in bursts of up to 16 beats with two outstanding, PLAY at one bus word
-  per cycle, the result block with every write response checked, lock, TAP
+  AXI4 in bursts of up to 8 beats with four outstanding, PLAY at one bus word
+  per cycle on lane 0, lane 1 or, in parallel mode, one payload word a cycle
+  on both lanes, the result block with every write response checked, lock, TAP
   priority, and error codes 1 to 6.
 - **Registers.** APB4 map of the specification with the interrupt, W1C status,
   fuse commands behind a key, fail-log head and pop, and the status of every
   unit. The C header is hand-written and a test compiles it into the
   testbench's C side and uses its offsets.
 - **Build options.** `IST_EN`, `BIRA_EN`, `COMPARE_EN`, `LBIST_EN` and
-  `AUTH_EN` builds pass lint, elaboration and a smoke test.
+  `AUTH_EN` builds pass lint, elaboration and a smoke test. `BUS_SEGMENTS = 1`
+  builds the single bus of release 1.1 and passes lint, elaboration and the
+  network tests.
 
 ## Measured results
 
