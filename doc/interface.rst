@@ -1463,8 +1463,11 @@ Slot 87 is a configuration segment, shifted in place like the global segment.
      - Latency of pin pair 1 in cycles, 0 in serial mode
 
 The segment must be written only while every node is idle, no PLAY runs and
-no valid word is on its way through the bus. The new mode and geometry apply
-to the words that enter the input registers after the Update-DR of that
+no valid word is on its way through the bus. Every scan with slot 87 open
+shifts it in place and so counts as a write, even when it shifts the same
+value back, because ``parallel`` takes each bit that passes. A tester that
+polls status while it streams closes slot 87 first. The new mode and geometry
+apply to the words that enter the input registers after the Update-DR of that
 write. Segment 1's geometry has no effect in serial mode.
 
 Latency
