@@ -37,6 +37,7 @@ gate: $(or $(NETLIST),$(SYNTH_NETLIST))
 	@{ echo "gate_reset_x 2 table=default timeout=$(GATE_TIMEOUT)"; \
 	  echo "fuse_repair_flow 13 table=default timeout=$(GATE_TIMEOUT)"; \
 	  echo "lbist_gate 91 table=default timeout=$(GATE_TIMEOUT)"; \
-	  echo "auth_gate 12 table=default timeout=$(GATE_TIMEOUT)"; } > $(GATE_OUT)/gate.list
+	  echo "auth_gate 12 table=default timeout=$(GATE_TIMEOUT)"; \
+	  echo "seg_pins_two_sets 1 table=default timeout=$(GATE_TIMEOUT)"; } > $(GATE_OUT)/gate.list
 	python3 dv/run_tests.py $(GATE_OUT)/gate.list --table default \
 	  --gate $(GATE_OUT)/netlist/netlist.f --out $(GATE_OUT)/run -j $(GATE_JOBS)
