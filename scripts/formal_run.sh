@@ -26,6 +26,9 @@ proofs=(
   "lbist_cover depth 70"
   "auth unbounded"
   "sched unbounded"
+  "seg unbounded"
+  "mutant_m043 unbounded"
+  "mutant_m045 unbounded"
 )
 
 mkdir -p "$out" || exit 1
