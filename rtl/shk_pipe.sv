@@ -282,7 +282,7 @@ module shk_pipe
     !o_parallel |-> o_tbus1 == '0);
 
   a_return0 : assert property (@(posedge clk) disable iff (!i_rst_n)
-    $past(i_rst_n) |-> o_tbus.valid == $past(return0.valid));
+    $past(i_rst_n) |-> o_tbus.valid == $past(returned.valid));
 
   if (BUS_SEGMENTS == 2) begin : g_route_checks
     bus_word_t source1;
