@@ -13,6 +13,7 @@ shk_auth.sv
 shk_pipe.sv
 shk_node.sv
 shk_mbc_arb.sv
+shk_mbc_tag.sv
 shk_mbc_encode.sv
 shk_mbc.sv
 shk_col.sv

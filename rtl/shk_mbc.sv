@@ -474,19 +474,11 @@ module shk_mbc
   };
 
   // READ TAGS
-  // Each failing read's element, operation and column follow it to the take. The bus tag belongs
-  // to the operation on the bus, the inside tag to the last read issued, which a latency-1 compare
-  // sees, and the compare tag to the read a latency-2 compare sees. A collar's record register
-  // keeps its own copy until the take.
+  // Each failing read's element, operation and column follow it to the take.
   fbm_tag_t bus_tag;
-  fbm_tag_t inside_tag_r;
-  // verilator lint_off UNUSEDSIGNAL
-  fbm_tag_t compare_tag_r;  // read only for collars built for latency 2
-  // verilator lint_on UNUSEDSIGNAL
+  logic issue_read;
   logic [ELEMENT_INDEX_W-1:0] op_element_r;
   logic [OP_INDEX_W-1:0] op_op_index_r;
-  logic issue_read;
-  logic inside_r;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -505,43 +497,19 @@ module shk_mbc
 
   assign issue_read = op_valid_r & ~op_write_r & ~o_hold;
 
-  always_ff @(posedge clk) begin
-    if (!i_rst_n) begin
-      inside_r <= 1'b0;
-    end else begin
-      inside_r <= issue_read;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_read) begin
-      inside_tag_r <= bus_tag;
-    end
-    if (inside_r) begin
-      compare_tag_r <= inside_tag_r;
-    end
-  end
-
-  for (genvar j = 0; j < MEMS_PER_CTRL; j++) begin : g_tag
-    if (int'(MEM_TABLE[FIRST+j].max_read_latency) >= 2) begin : g_record_tag
-      // Loads in every cycle in which the record register may load, so it holds the tag of the
-      // record register's read.
-      fbm_tag_t record_tag_r;
-
-      always_ff @(posedge clk) begin
-        if (!i_rec_valid[j] || o_rec_take[j]) begin
-          record_tag_r <= i_col_latency2[j] ? compare_tag_r : inside_tag_r;
-        end
-      end
-
-      assign rec_tag[j] = record_tag_r;
-    end else begin : g_compare_tag
-      logic unused_latency2;
-
-      assign unused_latency2 = i_col_latency2[j];
-      assign rec_tag[j] = inside_tag_r;
-    end
-  end
+  shk_mbc_tag #(
+    .CTRL(CTRL),
+    .MEM_TABLE(MEM_TABLE)
+  ) u_tag (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .i_issue_read(issue_read),
+    .i_bus_tag(bus_tag),
+    .i_col_latency2(i_col_latency2),
+    .i_rec_valid(i_rec_valid),
+    .i_rec_take(o_rec_take),
+    .o_rec_tag(rec_tag)
+  );
 
   // FAIL STATUS
   // A collar's own fail may still show the previous run for a cycle or two
