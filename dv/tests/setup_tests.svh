@@ -262,8 +262,8 @@ task automatic setup_readback_test();
     end
   end
   net_open(slots);
-  setup_expect_length(NUM_SLOTS + 35 + 8 * 46 + 3 * (277 + 4 + 8 * 5) + (LBIST_EN ? 80 : 0),
-                      "every configuration open");
+  setup_expect_length(NUM_SLOTS + 35 + 8 * 46 + 3 * (277 + 4 + 8 * 5) + (LBIST_EN ? 80 : 0) +
+                      (FBM_EN ? 20 : 0), "every configuration open");
 
   // three rounds: random, its complement and random again
   for (int round = 0; round < 3; round++) begin
