@@ -25,6 +25,10 @@ proofs=(
   "lbist unbounded"
   "lbist_cover depth 70"
   "auth unbounded"
+  "fbm_tag unbounded"
+  "fbm_tag_cover depth 18"
+  "fbm unbounded"
+  "fbm_cover depth 40"
 )
 
 mkdir -p "$out" || exit 1

@@ -1,0 +1,25 @@
+[options]
+mode cover
+depth 18
+
+[engines]
+smtbmc yices
+
+[script]
+# The proof takes no implications, so the concurrent assertions are cut from the copies,
+# including those inside the collar's record generate blocks.
+! for file in shk_cfg_seg shk_cfg_status shk_mbc_arb shk_mbc_tag; do sed '/^  \/\/ ASSERTIONS$/,/^endmodule/{/^endmodule/!d}' $file.sv > cut_$file.sv; done
+! sed -e '/^    \/\/ ASSERTIONS$/,/^  end/{/^  end/!d}' -e '/^  \/\/ ASSERTIONS$/,/^endmodule/{/^endmodule/!d}' shk_col.sv > cut_shk_col.sv
+! test "$(cat cut_*.sv | grep -c 'assert property')" = 0
+read_slang --top fbm_tag_harness shk_pkg.sv cut_shk_cfg_seg.sv cut_shk_cfg_status.sv cut_shk_col.sv shk_mbc_encode.sv cut_shk_mbc_arb.sv cut_shk_mbc_tag.sv fbm_tag_harness.sv
+prep -top fbm_tag_harness
+
+[files]
+../rtl/shk_pkg.sv
+../rtl/shk_cfg_seg.sv
+../rtl/shk_cfg_status.sv
+../rtl/shk_col.sv
+../rtl/shk_mbc_encode.sv
+../rtl/shk_mbc_arb.sv
+../rtl/shk_mbc_tag.sv
+fbm_tag_harness.sv
