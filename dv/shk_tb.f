@@ -11,3 +11,4 @@ checkers/rep_chain_check.sv
 checkers/hold_check.sv
 checkers/lbist_check.sv
 checkers/auth_check.sv
+checkers/fbm_check.sv
