@@ -222,7 +222,9 @@ module shk_mbc_cover
     input logic o_refused,
     input logic i_record_ready,
     input logic [MEMS_PER_CTRL-1:0] i_rec_valid,
-    input mem_op_t o_op
+    input mem_op_t o_op,
+    input logic i_entry_room,
+    input logic i_entry_busy
 );
 
   cover_fifo_full_pause :
@@ -239,6 +241,90 @@ module shk_mbc_cover
   cover property (@(posedge clk) disable iff (!i_rst_n) o_op.valid && o_op.background == 2'd2);
   cover_background_column_stripe :
   cover property (@(posedge clk) disable iff (!i_rst_n) o_op.valid && o_op.background == 2'd3);
+  cover_entry_wait_fifo_full :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  i_entry_busy && !i_record_ready && |i_rec_valid);
+  cover_entry_room_pause :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  !i_entry_room && i_record_ready && |i_rec_valid);
+
+endmodule
+
+// READ TAGS
+module shk_mbc_tag_cover
+  import shk_pkg::*;
+(
+    input logic clk,
+    input logic i_rst_n,
+    input logic i_issue_read,
+    input logic [MEMS_PER_CTRL-1:0] i_col_latency2,
+    input logic [MEMS_PER_CTRL-1:0] i_rec_valid,
+    input logic [MEMS_PER_CTRL-1:0] i_rec_take
+);
+
+  // A latency-2 record waits for its take while later reads issue, so its tag is kept.
+  cover_tag_latency2_kept :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  i_issue_read && |(i_rec_valid & ~i_rec_take & i_col_latency2));
+
+endmodule
+
+// FAIL-BITMAP UPLOAD
+module shk_fbm_cover
+  import shk_pkg::*;
+(
+    input logic clk,
+    input logic i_rst_n,
+    input logic [NUM_CTRLS-1:0] entry_valid_r,
+    input logic [NUM_CTRLS-1:0] accepted,
+    input logic [NUM_CTRLS-1:0] past,
+    input logic [NUM_CTRLS-1:0] i_take,
+    input logic [NUM_CTRLS-1:0] early,
+    input logic send_r,
+    input logic to_memory_r,
+    input logic start,
+    input logic finish,
+    input logic o_mem_valid,
+    input logic i_mem_ready
+);
+
+  cover_fbm_three_waiting :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  entry_valid_r == '1 && send_r && !to_memory_r);
+  cover_fbm_back_to_back :
+  cover property (@(posedge clk) disable iff (!i_rst_n) finish && start && !to_memory_r);
+  cover_fbm_early_room_take :
+  cover property (@(posedge clk) disable iff (!i_rst_n) |(i_take & early));
+  cover_fbm_past_limit :
+  cover property (@(posedge clk) disable iff (!i_rst_n) past != '0);
+  cover_fbm_limit_in_take :
+  cover property (@(posedge clk) disable iff (!i_rst_n) accepted != '0 && past != '0);
+  cover_fbm_writer_waits :
+  cover property (@(posedge clk) disable iff (!i_rst_n) o_mem_valid && !i_mem_ready);
+
+endmodule
+
+// DIAGNOSIS WRITER
+module shk_ist_diag_cover (
+    input logic clk,
+    input logic i_rst_n,
+    input logic take,
+    input logic active_r,
+    input logic i_enable,
+    input logic i_lock,
+    input logic full,
+    input logic o_error
+);
+
+  cover_diag_drop_disabled :
+  cover property (@(posedge clk) disable iff (!i_rst_n) take && !active_r && !i_enable);
+  cover_diag_drop_locked :
+  cover property (@(posedge clk) disable iff (!i_rst_n) take && !active_r && i_enable && i_lock);
+  cover_diag_drop_full :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  take && !active_r && i_enable && !i_lock && full);
+  cover_diag_error :
+  cover property (@(posedge clk) disable iff (!i_rst_n) o_error);
 
 endmodule
 
@@ -525,6 +611,9 @@ endmodule
 bind shk_top shk_top_cover u_top_cover (.*);
 bind shk_node shk_node_cover u_node_cover (.*);
 bind shk_mbc shk_mbc_cover u_mbc_cover (.*);
+bind shk_mbc_tag shk_mbc_tag_cover u_mbc_tag_cover (.*);
+bind shk_fbm shk_fbm_cover u_fbm_cover (.*);
+bind shk_ist_diag shk_ist_diag_cover u_ist_diag_cover (.*);
 bind shk_bira_fifo shk_fifo_cover u_fifo_cover (.*);
 bind shk_rep shk_fuse_cover u_fuse_cover (.*);
 bind shk_cfg shk_cfg_cover u_cfg_cover (.*);
