@@ -29,6 +29,10 @@ proofs=(
   "seg unbounded"
   "mutant_m043 unbounded"
   "mutant_m045 unbounded"
+  "fbm_tag unbounded"
+  "fbm_tag_cover depth 18"
+  "fbm unbounded"
+  "fbm_cover depth 40"
 )
 
 mkdir -p "$out" || exit 1
