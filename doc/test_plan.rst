@@ -141,6 +141,16 @@ states its depth.
   network and shows a pin-bus enable of 0 (unbounded, the cipher cut to 3
   rounds, the TAP's pins free). The harness's cipher is checked at 31 rounds
   against the published vectors at elaboration.
+- The diagnosis writer and the result writer share the write channel one
+  burst at a time. Every entry burst carries the entry held on the input, beat
+  ``k`` being bits ``32k+31:32k``, to ``FBM_BASE + 16 * FBM_WRITTEN`` below
+  ``FBM_SIZE``. Each response reaches the burst it answers, at most one entry
+  write is in flight, and every entry taken counts once, as written or as
+  dropped for a reason the specification gives (unbounded, against result
+  bursts of one to four beats with three unanswered and a subordinate that
+  stalls and answers freely). With the subordinate stalling an address or a
+  beat at most one cycle and answering within two, no entry waits 26 cycles
+  (depth 48).
 
 Each of these properties also runs in the simulator in ``make test``, as
 concurrent assertions in the RTL or in checker modules under ``dv/checkers``

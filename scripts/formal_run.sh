@@ -25,6 +25,8 @@ proofs=(
   "lbist unbounded"
   "lbist_cover depth 70"
   "auth unbounded"
+  "ist_diag unbounded"
+  "ist_diag_wait depth 48"
 )
 
 mkdir -p "$out" || exit 1
