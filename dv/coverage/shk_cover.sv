@@ -369,6 +369,44 @@ module shk_ist_cover (
 
 endmodule
 
+// DIAGNOSIS WRITER
+module shk_ist_diag_cover (
+    input logic clk,
+    input logic i_rst_n,
+    input logic i_valid,
+    input logic i_enable,
+    input logic i_lock,
+    input logic o_written,
+    input logic o_dropped,
+    input logic o_overflow,
+    input logic o_error,
+    input logic entry_waits_result,  // an entry burst waits while a result burst holds the channel
+    input logic entry_waits_answer  // an entry waits for the response of the one before
+);
+
+  cover_diag_written :
+  cover property (@(posedge clk) disable iff (!i_rst_n) o_written);
+
+  cover_diag_drop_disabled :
+  cover property (@(posedge clk) disable iff (!i_rst_n) o_dropped && !o_error && !i_enable);
+
+  cover_diag_drop_locked :
+  cover property (@(posedge clk) disable iff (!i_rst_n) o_dropped && i_enable && i_lock);
+
+  cover_diag_overflow :
+  cover property (@(posedge clk) disable iff (!i_rst_n) o_overflow);
+
+  cover_diag_error :
+  cover property (@(posedge clk) disable iff (!i_rst_n) o_error);
+
+  cover_diag_waits_result :
+  cover property (@(posedge clk) disable iff (!i_rst_n) entry_waits_result);
+
+  cover_diag_waits_answer :
+  cover property (@(posedge clk) disable iff (!i_rst_n) i_valid && entry_waits_answer);
+
+endmodule
+
 // LOGIC BIST
 module shk_lbist_cover
   import shk_pkg::*;
@@ -535,6 +573,19 @@ bind shk_ist shk_ist_cover u_ist_cover (
     .lbist_r(lbist_r),
     .lbist_ready(lbist_ready),
     .wait_ready(wait_ready)
+);
+bind shk_ist_diag shk_ist_diag_cover u_diag_cover (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_valid),
+    .i_enable(i_enable),
+    .i_lock(i_lock),
+    .o_written(o_written),
+    .o_dropped(o_dropped),
+    .o_overflow(o_overflow),
+    .o_error(o_error),
+    .entry_waits_result(diag_awvalid_r && grant_r && !owner_diag_r),
+    .entry_waits_answer(!active_r && answer_wait_r)
 );
 bind shk_lbist shk_lbist_cover u_lbist_cover (
     .clk(clk),
