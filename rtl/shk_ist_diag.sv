@@ -84,8 +84,10 @@ module shk_ist_diag
   assign aw_pending = grant_r ? aw_left_r : 1'b1;
   assign w_pending = grant_r ? w_left_r : 1'b1;
 
-  assign o_axi_awvalid = holding & aw_pending & (owner_diag ? diag_awvalid_r : i_result_awvalid);
-  assign o_axi_wvalid = holding & w_pending & (owner_diag ? diag_wvalid_r : i_result_wvalid);
+  assign o_axi_awvalid = i_rst_n & holding & aw_pending
+      & (owner_diag ? diag_awvalid_r : i_result_awvalid);
+  assign o_axi_wvalid = i_rst_n & holding & w_pending
+      & (owner_diag ? diag_wvalid_r : i_result_wvalid);
   assign aw_done = o_axi_awvalid & i_axi_awready;
   assign w_last_done = o_axi_wvalid & i_axi_wready & o_axi_wlast;
   assign burst_end = holding & (aw_done | ~aw_pending) & (w_last_done | ~w_pending);
