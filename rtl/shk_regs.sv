@@ -660,8 +660,8 @@ module shk_regs
   a_lock_held : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_ist_lock |=> o_ist_lock);
 
-  a_fbm_new_buffer_idle : assert property (@(posedge clk) disable iff (!i_rst_n)
-    fbm_new_buffer |-> !i_fbm_busy);
+  a_fbm_error_disables : assert property (@(posedge clk) disable iff (!i_rst_n)
+    i_fbm_error |=> !o_fbm_enable && fbm_error_r);
 
   a_fbm_counted_once : assert property (@(posedge clk) disable iff (!i_rst_n)
     !(i_fbm_entry_written && i_fbm_entry_dropped));
