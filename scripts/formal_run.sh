@@ -33,6 +33,8 @@ proofs=(
   "fbm_tag_cover depth 18"
   "fbm unbounded"
   "fbm_cover depth 40"
+  "ist_diag unbounded"
+  "ist_diag_wait depth 48"
 )
 
 mkdir -p "$out" || exit 1
