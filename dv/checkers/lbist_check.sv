@@ -17,11 +17,19 @@ module lbist_check
   input logic [NUM_NODES-1:0][CHANNELS-1:0] i_scan_out,
   input logic [NUM_NODES-1:0] i_capture_ack,
   input lbist_status_t o_status,
-  input logic [NUM_NODES-1:0][MISR_W-1:0] misr
+  input logic [NUM_NODES-1:0][MISR_W-1:0] misr,
+  input logic i_sched_enable,
+  input logic i_sched_over,
+  input logic o_sched_request,
+  input logic i_sched_grant,
+  input logic i_sched_cancel
 );
 
   localparam int unsigned COUNT_W = 18;  // loads to N + 1 and shifts to L, with room to overshoot
   localparam int unsigned WAIT_W = WINDOW_W + 1;
+  localparam int unsigned SINCE_W = 4;
+  // With the scheduler on, the request comes in cycle u + 10 of a start in cycle u.
+  localparam logic [SINCE_W-1:0] REQUEST_DELAY_ON = SINCE_W'(10);
 
   function automatic logic [PRPG_W-1:0] galois_step(input logic [PRPG_W-1:0] value);
     return {value[PRPG_W-2:0], 1'b0} ^ (value[PRPG_W-1] ? PRPG_POLY : '0);
@@ -77,10 +85,14 @@ module lbist_check
   logic misr_due;
   logic [NUM_NODES-1:0] misr_wrong;
   int unsigned misr_core;  // first core whose MISR differs
+  logic granted_r;
+  logic cancel_end_r;
+  logic sched_request_prev_r;
+  logic [SINCE_W-1:0] since_r;  // cycles since the accepted start, saturating
 
   assign busy = o_status.busy;
   assign accept = start_cmd && !busy && cfg.cores != '0 && cfg.seed != '0 &&
-      (cfg.cores & i_node_blocked) == '0;
+      (cfg.cores & i_node_blocked) == '0 && !i_sched_over;
   assign length = COUNT_W'(run_r.length) + 1'b1;
   assign patterns = COUNT_W'(run_r.patterns) + 1'b1;
   assign window = WAIT_W'(run_r.window);
@@ -95,7 +107,7 @@ module lbist_check
   assign all_low_seen = (low_seen_r | ~run_r.cores) == '1;
   assign unfinished = run_r.cores & ~finished_r;
   assign end_normal = busy_prev_r && !busy && shift_prev_r;
-  assign end_early = busy_prev_r && !busy && !shift_prev_r;
+  assign end_early = busy_prev_r && !busy && !shift_prev_r && !cancel_end_r;
   assign compact = o_shift_en && load_index >= COUNT_W'(2);
   assign switched = o_own ^ own_prev_r;
   assign misr_due = busy || busy_prev_r;
@@ -110,6 +122,19 @@ module lbist_check
 
   assign overrun_due = (risen_r != '0) ? unfinished :
       all_low_seen ? run_r.cores : run_r.cores & ~low_seen_r;
+
+  // SCHEDULER
+  // The first load starts in the cycle after the grant, and a cancel before it ends the run.
+  always_ff @(posedge clk) begin
+    granted_r <= i_rst_n && o_sched_request && i_sched_grant;
+    cancel_end_r <= i_rst_n && i_sched_cancel && busy && !o_shift_en && loads_r == '0;
+    sched_request_prev_r <= i_rst_n && o_sched_request;
+    if (accept) begin
+      since_r <= '0;
+    end else if (since_r != '1) begin
+      since_r <= since_r + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     busy_prev_r <= i_rst_n && busy;
@@ -171,8 +196,27 @@ module lbist_check
   else $error("logic BIST: start with cores %b accepted but not run", $sampled(run_r.cores));
 
   a_first_load : assert property (@(posedge clk) disable iff (!i_rst_n)
-    accept_late_r |-> o_shift_en)
-  else $error("logic BIST: the first load did not start two cycles after the start");
+    granted_r |-> o_shift_en && loads_r == '0)
+  else $error("logic BIST: the first load did not start in the cycle after the grant");
+
+  a_first_load_granted : assert property (@(posedge clk) disable iff (!i_rst_n)
+    load_first && loads_r == '0 |-> granted_r)
+  else $error("logic BIST: the first load started without a grant");
+
+  a_start_unscheduled : assert property (@(posedge clk) disable iff (!i_rst_n)
+    accept_late_r && !i_sched_enable |-> o_shift_en)
+  else $error("logic BIST: with the scheduler off the first load did not start two cycles after the start");
+
+  a_request_time : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_sched_request && !sched_request_prev_r
+    |-> since_r == (i_sched_enable ? REQUEST_DELAY_ON : SINCE_W'(1)) - 1'b1)
+  else $error("logic BIST: request %0d cycles after the start", $sampled(since_r) + 1);
+
+  a_cancel_end : assert property (@(posedge clk) disable iff (!i_rst_n)
+    cancel_end_r |-> !busy && o_status.refused && !o_status.done && o_status.overrun == '0)
+  else $error("logic BIST: a cancelled run left busy %0b refused %0b done %0b overrun %b",
+              $sampled(busy), $sampled(o_status.refused), $sampled(o_status.done),
+              $sampled(o_status.overrun));
 
   a_own : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_own == (busy ? run_r.cores : '0))
@@ -325,5 +369,10 @@ bind shk_lbist lbist_check u_lbist_check (
   .i_scan_out(i_scan_out),
   .i_capture_ack(i_capture_ack),
   .o_status(o_status),
-  .misr(misr_r)
+  .misr(misr_r),
+  .i_sched_enable(i_sched_enable),
+  .i_sched_over(i_sched_over),
+  .o_sched_request(o_sched_request),
+  .i_sched_grant(i_sched_grant),
+  .i_sched_cancel(i_sched_cancel)
 );
