@@ -67,7 +67,7 @@ line is gone.
    "M041", "auth", "rtl/shk_auth_present.sv:128", "| ({AUTH_BLOCK_W{in_round}} & permuted)", "| ({AUTH_BLOCK_W{in_round}} | permuted)", "auth_unlock", "killed"
    "M042", "auth", "rtl/shk_tap.sv:63", ".RESET(1'b1)", ".RESET(1'b0)", "proof", "equivalent"
    "M043", "sched", "rtl/shk_top.sv:510", "assign sched_enable = 1'b0;", "assign sched_enable = 1'b1;", "lbist_timing", "not run"
-   "M044", "sched", "rtl/shk_lbist.sv:223", "shift_en_nxt = go || load_next || (shift_en_r && !last_shift);", "shift_en_nxt = go && load_next || (shift_en_r && !last_shift);", "lbist_signatures", "not run"
+   "M044", "sched", "rtl/shk_lbist.sv:223", "shift_en_nxt = go || load_next || (shift_en_r && !last_shift);", "shift_en_nxt = go && load_next || (shift_en_r && !last_shift);", "lbist_timing", "not run"
    "M045", "sched", "rtl/shk_sched.sv:44", "(members[2*p+1] ? (WEIGHT_W + 1)'(weights[2*p+1]) : '0);", "(members[2*p+1] ? (WEIGHT_W - 1)'(weights[2*p+1]) : '0);", "sched_bringup", "not run"
    "M046", "sched", "rtl/shk_mbc.sv:520", "check_r <= !check_last;", "check_r <= check_last;", "sched_bringup", "not run"
 
