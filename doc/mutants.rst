@@ -40,9 +40,9 @@ line is gone.
    "M010", "node", "rtl/shk_node.sv:151", "assign take = i_bus.valid && cfg.enable && !framing_r;", "assign take = i_bus.valid && cfg.enable || !framing_r;", "net_six_nodes", "killed"
    "M011", "node", "rtl/shk_node.sv:222", "assign field_base = (phase_r == PH_MASK) ? cfg.mask_offset[OFFSET_W-1:BIT_W]", "assign field_base = (phase_r != PH_MASK) ? cfg.mask_offset[OFFSET_W-1:BIT_W]", "net_six_nodes", "killed"
    "M012", "node", "rtl/shk_node.sv:337", "insert_r <= 1'b0;", "insert_r <= 1'b1;", "net_idle_passthrough", "killed"
-   "M014", "mbc", "rtl/shk_mbc.sv:423", "if (!quiet) begin", "if (!(!quiet)) begin", "mem_programmed", "killed"
-   "M015", "mbc", "rtl/shk_mbc.sv:289", "assign row_mask = ~(ALL_ONES << row_bits_r);", "assign row_mask = (ALL_ONES << row_bits_r);", "mem_programmed", "killed"
-   "M016", "mbc", "rtl/shk_mbc.sv:283", "(MEM_TABLE[FIRST+j].row_bits > next_row_bits)) begin", "(MEM_TABLE[FIRST+j].row_bits >= next_row_bits)) begin", "proof", "equivalent"
+   "M014", "mbc", "rtl/shk_mbc.sv:448", "if (!quiet) begin", "if (!(!quiet)) begin", "mem_programmed", "killed"
+   "M015", "mbc", "rtl/shk_mbc.sv:311", "assign row_mask = ~(ALL_ONES << row_bits_r);", "assign row_mask = (ALL_ONES << row_bits_r);", "mem_programmed", "killed"
+   "M016", "mbc", "rtl/shk_mbc.sv:305", "(MEM_TABLE[FIRST+j].row_bits > next_row_bits)) begin", "(MEM_TABLE[FIRST+j].row_bits >= next_row_bits)) begin", "proof", "equivalent"
    "M017", "col", "rtl/shk_col.sv:175", "assign participates = i_op.valid & under_test & (i_op.group == group) &", "assign participates = i_op.valid & under_test | (i_op.group == group) &", "mem_fault_types", "killed"
    "M018", "col", "rtl/shk_col.sv:275", "assign o_hold = compare_stuck | (inside_r & ((record_valid_r & ~i_rec_take) | record_load));", "assign o_hold = compare_stuck | (inside_r & ((record_valid_r & i_rec_take) | record_load));", "mem_hold_lat2", "killed"
    "M019", "col", "rtl/shk_col.sv:166", "assign latency2 = LATENCY2_EN & cfg_value[CFG_LATENCY2];", "assign latency2 = LATENCY2_EN | cfg_value[CFG_LATENCY2];", "mem_fault_types", "killed"
@@ -52,16 +52,16 @@ line is gone.
    "M025", "ist", "rtl/shk_ist.sv:445", "end else if (drain_r != '0) begin", "end else if (drain_r == '0) begin", "ist_play_stream", "killed"
    "M026", "ist", "rtl/shk_ist_fifo.sv:39", "assign o_head_valid = (count_r != '0) & ~fresh_r;", "assign o_head_valid = (count_r != '0) & fresh_r;", "ist_play_stream", "killed"
    "M027", "ist", "rtl/shk_ist_fetch.sv:89", "& (32'(window_r) + 32'(burst_words) <= WINDOW);", "| (32'(window_r) + 32'(burst_words) <= WINDOW);", "ist_play_stream", "killed"
-   "M028", "regs", "rtl/shk_regs.sv:327", "start_r <= 1'b0;", "start_r <= 1'b1;", "ist_regs", "killed"
+   "M028", "regs", "rtl/shk_regs.sv:361", "start_r <= 1'b0;", "start_r <= 1'b1;", "ist_regs", "killed"
    "M030", "rep", "rtl/shk_rep_prog.sv:311", "if (ptr_r == FUSE_END) begin", "if (!(ptr_r == FUSE_END)) begin", "fuse_verify_program", "killed"
    "M031", "rep", "rtl/shk_rep_prog.sv:165", "assign is_start = (encode_r == ENC_HEAD) & (count_r == '0);", "assign is_start = (encode_r == ENC_HEAD) | (count_r == '0);", "fuse_verify_program", "killed"
    "M032", "rep", "rtl/shk_rep_prog.sv:168", "assign o_walk_step = go & (encode_r == ENC_BODY);", "assign o_walk_step = go | (encode_r == ENC_BODY);", "fuse_verify_program", "killed"
    "M033", "rep", "rtl/shk_rep_parse.sv:155", "failed = 1'b1;", "failed = 1'b0;", "fuse_load_error", "killed"
    "M034", "bira_engine", "rtl/shk_bira_candidate.sv:80", "assign io_shortage = ((first_open | last_open) & (&i_value.io_en))", "assign io_shortage = ((first_open | last_open) | (&i_value.io_en))", "engine_random", "killed"
-   "M035", "lbist", "rtl/shk_top.sv:473", "assign start_block[c] = chain_busy | analysis_busy[c];", "assign start_block[c] = chain_busy & analysis_busy[c];", "mem_chain_lock", "killed"
-   "M036", "lbist", "rtl/shk_lbist.sv:315", "end else if (compact) begin", "end else if (!(compact)) begin", "lbist_signatures", "killed"
-   "M037", "lbist", "rtl/shk_lbist.sv:165", "assign overrun_end = timeout && !load_next;", "assign overrun_end = timeout && load_next;", "lbist_overrun", "killed"
-   "M038", "lbist", "rtl/shk_lbist.sv:236", "last_load_r <= 1'b0;", "last_load_r <= 1'b1;", "proof", "equivalent"
+   "M035", "lbist", "rtl/shk_top.sv:565", "assign start_block[c] = chain_busy | analysis_busy[c];", "assign start_block[c] = chain_busy & analysis_busy[c];", "mem_chain_lock", "killed"
+   "M036", "lbist", "rtl/shk_lbist.sv:341", "end else if (compact) begin", "end else if (!(compact)) begin", "lbist_signatures", "killed"
+   "M037", "lbist", "rtl/shk_lbist.sv:189", "assign overrun_end = timeout && !load_next;", "assign overrun_end = timeout && load_next;", "lbist_overrun", "killed"
+   "M038", "lbist", "rtl/shk_lbist.sv:262", "last_load_r <= 1'b0;", "last_load_r <= 1'b1;", "proof", "equivalent"
    "M039", "auth", "rtl/shk_tap.sv:224", "assign o_pinbus_en = tap_open & pinbus_en_r;", "assign o_pinbus_en = tap_open | pinbus_en_r;", "ist_play_stream", "killed"
    "M040", "auth", "rtl/shk_auth_present.sv:59", "assign o_done = (round_r == ROUND_FINAL);", "assign o_done = (round_r != ROUND_FINAL);", "auth_unlock", "killed"
    "M041", "auth", "rtl/shk_auth_present.sv:128", "| ({AUTH_BLOCK_W{in_round}} & permuted)", "| ({AUTH_BLOCK_W{in_round}} | permuted)", "auth_unlock", "killed"
