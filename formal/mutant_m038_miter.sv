@@ -126,10 +126,12 @@ module mutant_m038_miter
     started_r <= 1'b1;
   end
 
+  // The scheduler never cancels the logic BIST in the cycle of its grant.
   always_comb begin
     if (!started_r) begin
       assume (!i_rst_n);
     end
+    assume (!(i_sched_cancel && i_sched_grant));
   end
 
   // OUTPUTS EQUAL
@@ -159,6 +161,7 @@ module mutant_m038_miter
       inv_shift_busy : assert (!u_golden.shift_en_r || busy);
       inv_request_owned : assert ((u_golden.request_r & ~u_golden.own_r) == '0);
       inv_no_request_in_shift : assert (!u_golden.shift_en_r || (u_golden.request_r == '0));
+      inv_no_request_first : assert (!u_golden.phase_first || (u_golden.request_r == '0));
     end
   end
 
