@@ -40,9 +40,9 @@ line is gone.
    "M010", "node", "rtl/shk_node.sv:151", "assign take = i_bus.valid && cfg.enable && !framing_r;", "assign take = i_bus.valid && cfg.enable || !framing_r;", "net_six_nodes", "killed"
    "M011", "node", "rtl/shk_node.sv:222", "assign field_base = (phase_r == PH_MASK) ? cfg.mask_offset[OFFSET_W-1:BIT_W]", "assign field_base = (phase_r != PH_MASK) ? cfg.mask_offset[OFFSET_W-1:BIT_W]", "net_six_nodes", "killed"
    "M012", "node", "rtl/shk_node.sv:337", "insert_r <= 1'b0;", "insert_r <= 1'b1;", "net_idle_passthrough", "killed"
-   "M014", "mbc", "rtl/shk_mbc.sv:423", "if (!quiet) begin", "if (!(!quiet)) begin", "mem_programmed", "killed"
-   "M015", "mbc", "rtl/shk_mbc.sv:289", "assign row_mask = ~(ALL_ONES << row_bits_r);", "assign row_mask = (ALL_ONES << row_bits_r);", "mem_programmed", "killed"
-   "M016", "mbc", "rtl/shk_mbc.sv:283", "(MEM_TABLE[FIRST+j].row_bits > next_row_bits)) begin", "(MEM_TABLE[FIRST+j].row_bits >= next_row_bits)) begin", "proof", "equivalent"
+   "M014", "mbc", "rtl/shk_mbc.sv:448", "if (!quiet) begin", "if (!(!quiet)) begin", "mem_programmed", "killed"
+   "M015", "mbc", "rtl/shk_mbc.sv:311", "assign row_mask = ~(ALL_ONES << row_bits_r);", "assign row_mask = (ALL_ONES << row_bits_r);", "mem_programmed", "killed"
+   "M016", "mbc", "rtl/shk_mbc.sv:305", "(MEM_TABLE[FIRST+j].row_bits > next_row_bits)) begin", "(MEM_TABLE[FIRST+j].row_bits >= next_row_bits)) begin", "proof", "equivalent"
    "M017", "col", "rtl/shk_col.sv:175", "assign participates = i_op.valid & under_test & (i_op.group == group) &", "assign participates = i_op.valid & under_test | (i_op.group == group) &", "mem_fault_types", "killed"
    "M018", "col", "rtl/shk_col.sv:275", "assign o_hold = compare_stuck | (inside_r & ((record_valid_r & ~i_rec_take) | record_load));", "assign o_hold = compare_stuck | (inside_r & ((record_valid_r & i_rec_take) | record_load));", "mem_hold_lat2", "killed"
    "M019", "col", "rtl/shk_col.sv:166", "assign latency2 = LATENCY2_EN & cfg_value[CFG_LATENCY2];", "assign latency2 = LATENCY2_EN | cfg_value[CFG_LATENCY2];", "mem_fault_types", "killed"
@@ -67,7 +67,7 @@ line is gone.
    "M041", "auth", "rtl/shk_auth_present.sv:128", "| ({AUTH_BLOCK_W{in_round}} & permuted)", "| ({AUTH_BLOCK_W{in_round}} | permuted)", "auth_unlock", "killed"
    "M042", "auth", "rtl/shk_tap.sv:63", ".RESET(1'b1)", ".RESET(1'b0)", "proof", "equivalent"
    "M043", "sched", "rtl/shk_top.sv:510", "assign sched_enable = 1'b0;", "assign sched_enable = 1'b1;", "lbist_timing", "not run"
-   "M044", "sched", "rtl/shk_lbist.sv:223", "shift_en_nxt = go || load_next || (shift_en_r && !last_shift);", "shift_en_nxt = go && load_next || (shift_en_r && !last_shift);", "lbist_signatures", "not run"
+   "M044", "sched", "rtl/shk_lbist.sv:223", "shift_en_nxt = go || load_next || (shift_en_r && !last_shift);", "shift_en_nxt = go && load_next || (shift_en_r && !last_shift);", "lbist_timing", "not run"
    "M045", "sched", "rtl/shk_sched.sv:44", "(members[2*p+1] ? (WEIGHT_W + 1)'(weights[2*p+1]) : '0);", "(members[2*p+1] ? (WEIGHT_W - 1)'(weights[2*p+1]) : '0);", "sched_bringup", "not run"
    "M046", "sched", "rtl/shk_mbc.sv:520", "check_r <= !check_last;", "check_r <= check_last;", "sched_bringup", "not run"
    "M043", "pipe", "rtl/shk_pipe.sv:205", "out1_r.valid <= 1'b0;", "out1_r.valid <= 1'b1;", "proof", "not run"
