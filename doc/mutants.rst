@@ -66,10 +66,10 @@ line is gone.
    "M040", "auth", "rtl/shk_auth_present.sv:59", "assign o_done = (round_r == ROUND_FINAL);", "assign o_done = (round_r != ROUND_FINAL);", "auth_unlock", "killed"
    "M041", "auth", "rtl/shk_auth_present.sv:128", "| ({AUTH_BLOCK_W{in_round}} & permuted)", "| ({AUTH_BLOCK_W{in_round}} | permuted)", "auth_unlock", "killed"
    "M042", "auth", "rtl/shk_tap.sv:63", ".RESET(1'b1)", ".RESET(1'b0)", "proof", "equivalent"
-   "M043", "pipe", "rtl/shk_pipe.sv:205", "out1_r.valid <= 1'b0;", "out1_r.valid <= 1'b1;", "proof", "equivalent"
-   "M044", "pipe", "rtl/shk_ist.sv:468", "if (play_word) begin", "if (!(play_word)) begin", "ist_play_stream", "killed"
-   "M045", "pipe", "rtl/shk_pipe.sv:97", "assign o_cfg_so = 1'b0;", "assign o_cfg_so = 1'b1;", "proof", "equivalent"
-   "M046", "pipe", "rtl/shk_ist.sv:293", "play_word = 1'b0;", "play_word = 1'b1;", "ist_play_stream", "killed"
+   "M047", "pipe", "rtl/shk_pipe.sv:205", "out1_r.valid <= 1'b0;", "out1_r.valid <= 1'b1;", "proof", "equivalent"
+   "M048", "pipe", "rtl/shk_ist.sv:468", "if (play_word) begin", "if (!(play_word)) begin", "ist_play_stream", "killed"
+   "M049", "pipe", "rtl/shk_pipe.sv:97", "assign o_cfg_so = 1'b0;", "assign o_cfg_so = 1'b1;", "proof", "equivalent"
+   "M050", "pipe", "rtl/shk_ist.sv:293", "play_word = 1'b0;", "play_word = 1'b1;", "ist_play_stream", "killed"
 
 Checkers on planted bugs
 ------------------------

@@ -26,8 +26,8 @@ proofs=(
   "lbist_cover depth 70"
   "auth unbounded"
   "seg unbounded"
-  "mutant_m043 unbounded"
-  "mutant_m045 unbounded"
+  "mutant_m047 unbounded"
+  "mutant_m049 unbounded"
 )
 
 mkdir -p "$out" || exit 1
