@@ -70,10 +70,10 @@ line is gone.
    "M044", "sched", "rtl/shk_lbist.sv:223", "shift_en_nxt = go || load_next || (shift_en_r && !last_shift);", "shift_en_nxt = go && load_next || (shift_en_r && !last_shift);", "lbist_timing", "not run"
    "M045", "sched", "rtl/shk_sched.sv:44", "(members[2*p+1] ? (WEIGHT_W + 1)'(weights[2*p+1]) : '0);", "(members[2*p+1] ? (WEIGHT_W - 1)'(weights[2*p+1]) : '0);", "sched_bringup", "not run"
    "M046", "sched", "rtl/shk_mbc.sv:520", "check_r <= !check_last;", "check_r <= check_last;", "sched_bringup", "not run"
-   "M043", "pipe", "rtl/shk_pipe.sv:205", "out1_r.valid <= 1'b0;", "out1_r.valid <= 1'b1;", "proof", "not run"
-   "M044", "pipe", "rtl/shk_ist.sv:468", "if (play_word) begin", "if (!(play_word)) begin", "ist_play_stream", "not run"
-   "M045", "pipe", "rtl/shk_pipe.sv:97", "assign o_cfg_so = 1'b0;", "assign o_cfg_so = 1'b1;", "proof", "not run"
-   "M046", "pipe", "rtl/shk_ist.sv:293", "play_word = 1'b0;", "play_word = 1'b1;", "ist_play_stream", "not run"
+   "M047", "pipe", "rtl/shk_pipe.sv:205", "out1_r.valid <= 1'b0;", "out1_r.valid <= 1'b1;", "proof", "equivalent"
+   "M048", "pipe", "rtl/shk_ist.sv:468", "if (play_word) begin", "if (!(play_word)) begin", "ist_play_stream", "killed"
+   "M049", "pipe", "rtl/shk_pipe.sv:97", "assign o_cfg_so = 1'b0;", "assign o_cfg_so = 1'b1;", "proof", "equivalent"
+   "M050", "pipe", "rtl/shk_ist.sv:293", "play_word = 1'b0;", "play_word = 1'b1;", "ist_play_stream", "killed"
 
 Checkers on planted bugs
 ------------------------

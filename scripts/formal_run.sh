@@ -27,14 +27,14 @@ proofs=(
   "auth unbounded"
   "sched unbounded"
   "seg unbounded"
-  "mutant_m043 unbounded"
-  "mutant_m045 unbounded"
   "fbm_tag unbounded"
   "fbm_tag_cover depth 18"
   "fbm unbounded"
   "fbm_cover depth 40"
   "ist_diag unbounded"
   "ist_diag_wait depth 48"
+  "mutant_m047 unbounded"
+  "mutant_m049 unbounded"
 )
 
 mkdir -p "$out" || exit 1
