@@ -8,6 +8,8 @@
 #include "core_function.h"
 
 #define NODES 8
+#define SEGMENTS 2
+#define SEGMENT_NODES 4
 #define CHANNELS 16
 #define CHAIN_MAX 1024
 #define NODE_LATENCY 5
@@ -97,6 +99,11 @@ typedef struct {
   int words;
   int mask_words;
   int slices;
+} geometry_t;
+
+typedef struct {
+  geometry_t geometry[SEGMENTS]; /* segment 1's is used in parallel mode only */
+  int parallel;
   int pipe_stages;
   int compare_en;
   node_config_t config[NODES];
@@ -111,6 +118,7 @@ typedef struct {
 /* stream entry as it travels */
 typedef struct {
   long long pin_cycle;
+  int lane; /* pin pair or sequencer lane, 0 or 1 */
   int valid;
   uint16_t data;
   uint16_t care;
@@ -144,7 +152,7 @@ static int entry_count, entry_alloc;
 static uint16_t *filled;
 static int filled_count;
 static long long base_cycle, horizon;
-static int latency;
+static int latency[SEGMENTS];
 static int warnings;
 
 static event_t *events[NODES];
@@ -160,11 +168,11 @@ static int shift_count[NODES], shift_alloc[NODES];
 static status_event_t *status_events[NODES];
 static int status_count[NODES], status_alloc[NODES];
 
-/* bus expectation per returned cycle */
-static long long bus_base;
-static uint8_t *bus_valid;
-static uint16_t *bus_data;
-static uint16_t *bus_care;
+/* bus expectation per returned cycle, one set per pin pair */
+static long long bus_base[SEGMENTS];
+static uint8_t *bus_valid[SEGMENTS];
+static uint16_t *bus_data[SEGMENTS];
+static uint16_t *bus_care[SEGMENTS];
 
 static void warn(const char *text, int node, long long cycle) {
   warnings++;
@@ -196,9 +204,12 @@ static void node_clear(int n) {
 }
 
 static void config_reset(void) {
-  model.words = 1;
-  model.mask_words = 1;
-  model.slices = 1;
+  for (int g = 0; g < SEGMENTS; g++) {
+    model.geometry[g].words = 1;
+    model.geometry[g].mask_words = 1;
+    model.geometry[g].slices = 1;
+  }
+  model.parallel = 0;
   for (int n = 0; n < NODES; n++) {
     node_config_t *c = &model.config[n];
     c->enable = 0;
@@ -232,12 +243,12 @@ static void ensure_ready(void) {
 }
 
 static long long wave_length;
-static long long bus_length;
+static long long bus_length[SEGMENTS];
 
 /* Drops the expectations of the last run, after a reset or a configuration write. */
 void stream_forget(void) {
   wave_length = 0;
-  bus_length = 0;
+  for (int g = 0; g < SEGMENTS; g++) bus_length[g] = 0;
 }
 
 /* i_rst_n: nodes idle, configuration at reset, handshakes over. Chains keep their contents. */
@@ -259,10 +270,24 @@ void stream_set_build(int pipe_stages, int compare_en) {
 
 void stream_set_global(int words, int mask_words, int slices) {
   ensure_ready();
-  model.words = words;
-  model.mask_words = mask_words;
-  model.slices = slices;
+  model.geometry[0].words = words;
+  model.geometry[0].mask_words = mask_words;
+  model.geometry[0].slices = slices;
 }
+
+/* Slot 87: the mode and segment 1's geometry */
+void stream_set_segments(int parallel, int words, int mask_words, int slices) {
+  ensure_ready();
+  model.parallel = parallel ? 1 : 0;
+  model.geometry[1].words = words;
+  model.geometry[1].mask_words = mask_words;
+  model.geometry[1].slices = slices;
+}
+
+/* Segment of a node: in serial mode the whole bus is segment 0. */
+static int node_segment(int n) { return model.parallel ? n / SEGMENT_NODES : 0; }
+
+static const geometry_t *node_geometry(int n) { return &model.geometry[node_segment(n)]; }
 
 /* A configuration write: the node returns to idle with its status and mask cleared. */
 void stream_set_node(int node, int enable, int compare, int channels, int offset,
@@ -279,12 +304,18 @@ void stream_set_node(int node, int enable, int compare, int channels, int offset
   node_clear(node);
 }
 
-int stream_latency(void) {
+/* Latency of a pin pair, 0 for pin pair 1 in serial mode */
+int stream_latency_of(int segment) {
   ensure_ready();
+  int first = model.parallel ? segment * SEGMENT_NODES : 0;
+  int count = model.parallel ? SEGMENT_NODES : NODES;
+  if (!model.parallel && segment != 0) return 0;
   int selected = 0;
-  for (int n = 0; n < NODES; n++) selected += model.config[n].enable ? 1 : 0;
-  return 2 + NODE_LATENCY * selected + (NODES - selected) + 7 * model.pipe_stages;
+  for (int n = first; n < first + count; n++) selected += model.config[n].enable ? 1 : 0;
+  return 2 + NODE_LATENCY * selected + (count - selected) + (count - 1) * model.pipe_stages;
 }
+
+int stream_latency(void) { return stream_latency_of(0); }
 
 /* CORES */
 void stream_core_clear(int node) {
@@ -409,17 +440,24 @@ void stream_clear(void) {
   entry_count = 0;
 }
 
-void stream_add(long long cycle, int valid, int data) {
+/* Entries of one lane must come in increasing cycles. */
+void stream_add_lane(int lane, long long cycle, int valid, int data) {
   ensure_ready();
-  if (entry_count > 0 && cycle <= entries[entry_count - 1].pin_cycle)
-    warn("stream cycles must increase", -1, cycle);
+  for (int i = entry_count - 1; i >= 0; i--) {
+    if (entries[i].lane != lane) continue;
+    if (cycle <= entries[i].pin_cycle) warn("stream cycles must increase", -1, cycle);
+    break;
+  }
   entries = grow(entries, &entry_alloc, entry_count + 1, sizeof(entry_t));
   entry_t *e = &entries[entry_count++];
   e->pin_cycle = cycle;
+  e->lane = lane ? 1 : 0;
   e->valid = valid ? 1 : 0;
   e->data = (uint16_t)data;
   e->care = 0xFFFFu;
 }
+
+void stream_add(long long cycle, int valid, int data) { stream_add_lane(0, cycle, valid, data); }
 
 /* PREDICTION RECORDS */
 static int recording;
@@ -476,7 +514,8 @@ static int is_control(uint16_t w, int op) {
 static void do_shift(int n, int slice, long long arrival, field_t *field, int fill) {
   node_config_t *c = &model.config[n];
   node_state_t *s = &model.node[n];
-  int first_shift = c->shifts >= model.slices ? 0 : model.slices - c->shifts;
+  const geometry_t *g = node_geometry(n);
+  int first_shift = c->shifts >= g->slices ? 0 : g->slices - c->shifts;
   if (slice < first_shift) return;
   long long cycle = arrival + 2;
   if (s->handshake && cycle <= s->ack_cycle) {
@@ -575,6 +614,7 @@ static void do_capture(int n, long long arrival, int fill) {
 static void node_word(int n, int index, int fill) {
   node_config_t *c = &model.config[n];
   node_state_t *s = &model.node[n];
+  const geometry_t *g = node_geometry(n);
   field_t *field = &s->field;
   entry_t *e = &entries[index];
   long long t = e->arrival;
@@ -611,7 +651,7 @@ static void node_word(int n, int index, int fill) {
       }
     }
     s->word++;
-    if (s->word == model.mask_words) {
+    if (s->word == g->mask_words) {
       s->mask = s->mask_new;
       s->in_mask = 0;
       s->word = 0;
@@ -619,7 +659,7 @@ static void node_word(int n, int index, int fill) {
     return;
   }
 
-  if (s->slice < model.slices) {
+  if (s->slice < g->slices) {
     int first = c->offset;
     int last = c->offset + 2 * c->channels - 1;
     int lo = s->word * 16;
@@ -646,7 +686,7 @@ static void node_word(int n, int index, int fill) {
       }
     }
     s->word++;
-    if (s->word == model.words) {
+    if (s->word == g->words) {
       s->word = 0;
       s->slice++;
       field->count = 0;
@@ -739,24 +779,30 @@ static void predict(int fill) {
       field->arrival[k] = -1000000 - 2 * k;
     }
   }
+  /* In serial mode lane 0 passes all eight nodes and lane 1 is not taken. In parallel mode
+   * each lane passes the four nodes of its own segment. */
   for (int n = 0; n < NODES; n++) {
     node_config_t *c = &model.config[n];
+    const geometry_t *g = node_geometry(n);
+    int lane = node_segment(n);
+    int last_of_segment = model.parallel ? n % SEGMENT_NODES == SEGMENT_NODES - 1 : n == NODES - 1;
     if (c->enable) {
-      if (c->offset + 2 * c->channels > 16 * model.words)
+      if (c->offset + 2 * c->channels > 16 * g->words)
         warn("field does not fit in the data slice", n, 0);
-      if (c->mask_offset + c->channels > 16 * model.mask_words)
+      if (c->mask_offset + c->channels > 16 * g->mask_words)
         warn("mask field does not fit in the mask slice", n, 0);
       for (int i = 0; i < entry_count; i++)
-        if (entries[i].valid) node_word(n, i, fill);
+        if (entries[i].valid && entries[i].lane == lane) node_word(n, i, fill);
     }
     int node_latency = c->enable ? NODE_LATENCY : 1;
     for (int i = 0; i < entry_count; i++)
-      entries[i].arrival += node_latency + (n < NODES - 1 ? pipe : 0);
+      if (entries[i].lane == lane) entries[i].arrival += node_latency + (last_of_segment ? 0 : pipe);
   }
-  latency = stream_latency();
+  for (int g = 0; g < SEGMENTS; g++) latency[g] = stream_latency_of(g);
   for (int i = 0; i < entry_count; i++) {
     /* the return register */
-    if (entries[i].arrival + 1 != entries[i].pin_cycle + latency)
+    if (!model.parallel && entries[i].lane != 0) continue;
+    if (entries[i].arrival + 1 != entries[i].pin_cycle + latency[entries[i].lane])
       warn("internal latency mismatch", -1, entries[i].pin_cycle);
   }
 }
@@ -780,8 +826,16 @@ int stream_predict(int fill) {
   }
 
   /* records of this run */
-  base_cycle = entries[0].pin_cycle;
-  horizon = entries[entry_count - 1].pin_cycle + stream_latency() + TAIL_CYCLES;
+  long long first_cycle = entries[0].pin_cycle;
+  long long last_cycle = entries[0].pin_cycle;
+  for (int i = 1; i < entry_count; i++) {
+    if (entries[i].pin_cycle < first_cycle) first_cycle = entries[i].pin_cycle;
+    if (entries[i].pin_cycle > last_cycle) last_cycle = entries[i].pin_cycle;
+  }
+  int longest = stream_latency_of(0) > stream_latency_of(1) ? stream_latency_of(0)
+                                                             : stream_latency_of(1);
+  base_cycle = first_cycle;
+  horizon = last_cycle + longest + TAIL_CYCLES;
   wave_length = horizon - base_cycle + 1;
   for (int n = 0; n < NODES; n++) {
     event_count[n] = 0;
@@ -800,19 +854,32 @@ int stream_predict(int fill) {
   recording = 0;
   build_waves();
 
-  bus_base = entries[0].pin_cycle + latency;
-  bus_length = entries[entry_count - 1].pin_cycle - entries[0].pin_cycle + 1;
-  bus_valid = realloc(bus_valid, (size_t)bus_length);
-  bus_data = realloc(bus_data, sizeof(uint16_t) * (size_t)bus_length);
-  bus_care = realloc(bus_care, sizeof(uint16_t) * (size_t)bus_length);
-  memset(bus_valid, 0, (size_t)bus_length);
-  memset(bus_data, 0, sizeof(uint16_t) * (size_t)bus_length);
-  memset(bus_care, 0, sizeof(uint16_t) * (size_t)bus_length);
-  for (int i = 0; i < entry_count; i++) {
-    long long at = entries[i].pin_cycle - entries[0].pin_cycle;
-    bus_valid[at] = (uint8_t)entries[i].valid;
-    bus_data[at] = entries[i].data;
-    bus_care[at] = entries[i].valid ? entries[i].care : 0;
+  /* returned words per pin pair; pin pair 1 returns nothing in serial mode */
+  for (int g = 0; g < SEGMENTS; g++) {
+    int first = -1, last = -1;
+    bus_length[g] = 0;
+    if (g > 0 && !model.parallel) continue;
+    for (int i = 0; i < entry_count; i++) {
+      if (entries[i].lane != g) continue;
+      if (first < 0) first = i;
+      last = i;
+    }
+    if (first < 0) continue;
+    bus_base[g] = entries[first].pin_cycle + latency[g];
+    bus_length[g] = entries[last].pin_cycle - entries[first].pin_cycle + 1;
+    bus_valid[g] = realloc(bus_valid[g], (size_t)bus_length[g]);
+    bus_data[g] = realloc(bus_data[g], sizeof(uint16_t) * (size_t)bus_length[g]);
+    bus_care[g] = realloc(bus_care[g], sizeof(uint16_t) * (size_t)bus_length[g]);
+    memset(bus_valid[g], 0, (size_t)bus_length[g]);
+    memset(bus_data[g], 0, sizeof(uint16_t) * (size_t)bus_length[g]);
+    memset(bus_care[g], 0, sizeof(uint16_t) * (size_t)bus_length[g]);
+    for (int i = first; i <= last; i++) {
+      if (entries[i].lane != g) continue;
+      long long at = entries[i].pin_cycle - entries[first].pin_cycle;
+      bus_valid[g][at] = (uint8_t)entries[i].valid;
+      bus_data[g][at] = entries[i].data;
+      bus_care[g][at] = entries[i].valid ? entries[i].care : 0;
+    }
   }
   return warnings;
 }
@@ -824,13 +891,15 @@ int stream_filled(int index) {
 
 /* EXPECTATIONS
  * Bus: bits 15:0 data, 31:16 bits to compare, 32 valid. */
-long long stream_expect_bus(long long cycle) {
-  if (!bus_valid || bus_length == 0) return 0;
-  long long at = cycle - bus_base;
-  if (at < 0 || at >= bus_length) return 0;
-  return (long long)bus_data[at] | ((long long)bus_care[at] << 16) |
-         ((long long)bus_valid[at] << 32);
+long long stream_expect_pins(int pair, long long cycle) {
+  if (pair < 0 || pair >= SEGMENTS || !bus_valid[pair] || bus_length[pair] == 0) return 0;
+  long long at = cycle - bus_base[pair];
+  if (at < 0 || at >= bus_length[pair]) return 0;
+  return (long long)bus_data[pair][at] | ((long long)bus_care[pair][at] << 16) |
+         ((long long)bus_valid[pair][at] << 32);
 }
+
+long long stream_expect_bus(long long cycle) { return stream_expect_pins(0, cycle); }
 
 /* Node: bits 1:0 scan enable, 3:2 request (0, 1 or 2 for either), 4 shift, 20:5 scan-in. */
 long long stream_expect_node(int node, long long cycle) {
@@ -875,7 +944,7 @@ long long stream_status_at(int node, long long cycle) {
   return found ? value : status_word(node);
 }
 
-int stream_run_latency(void) { return latency; }
+int stream_run_latency(void) { return latency[0]; }
 
 int stream_warnings(void) { return warnings; }
 
