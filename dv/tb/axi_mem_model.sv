@@ -45,7 +45,9 @@ module shk_axi_mem_model (
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [3:0] CACHE_EXPECTED = 4'b0010;
   localparam int MAX_BEATS = 16;
-  localparam int MAX_READS = 2;
+  localparam int MAX_READ_BEATS = 8;
+  localparam int READ_BOUNDARY = 32;  // bytes that no read burst crosses
+  localparam int MAX_READS = 4;
   localparam int ERROR_PRINTS = 20;
 
   typedef struct {
@@ -307,12 +309,29 @@ module shk_axi_mem_model (
   end
 
   // READ CHANNELS
+  // A read burst counts as outstanding from the first cycle of its address to
+  // the cycle of its last beat, both included.
+  function automatic void check_read_start(int open_reads);
+    longint first;
+    longint last;
+    if (open_reads >= MAX_READS) begin
+      protocol_error($sformatf("a read burst at %h with %0d outstanding", araddr, open_reads));
+    end
+    if ($isunknown(araddr) || $isunknown(arlen)) return;
+    if (int'(arlen) >= MAX_READ_BEATS) begin
+      protocol_error($sformatf("read of %0d beats at %h", arlen + 1, araddr));
+    end
+    first = longint'(araddr);
+    last  = first + 4 * (longint'(arlen) + 1) - 1;
+    if (first / READ_BOUNDARY != last / READ_BOUNDARY) begin
+      protocol_error($sformatf("read at %h of %0d beats crosses %0d bytes", araddr, arlen + 1,
+                               READ_BOUNDARY));
+    end
+  endfunction
+
   function automatic void take_read_address();
     burst_t burst;
     check_address("read", arid, araddr, arlen, arsize, arburst, arcache, arprot);
-    if (reads.size() >= MAX_READS) begin
-      protocol_error($sformatf("a read burst at %h with %0d outstanding", araddr, reads.size()));
-    end
     burst.cycle = cycle;
     burst.due   = cycle + longint'($urandom_range(read_latency_max, read_latency_min));
     burst.addr  = araddr;
@@ -404,6 +423,7 @@ module shk_axi_mem_model (
       awready <= ready_in_reset;
       wready  <= ready_in_reset;
     end else begin
+      if (arvalid === 1'b1 && !ar_wait) check_read_start(reads.size());
       // read data
       if (rvalid && rready === 1'b1) begin
         read_beats++;
