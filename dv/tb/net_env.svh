@@ -22,7 +22,14 @@ import "DPI-C" function void stream_set_node(
   input int shifts,
   input int window
 );
+import "DPI-C" function void stream_set_segments(
+  input int parallel,
+  input int words,
+  input int mask_words,
+  input int slices
+);
 import "DPI-C" function int stream_latency();
+import "DPI-C" function int stream_latency_of(input int segment);
 import "DPI-C" function void stream_core_clear(input int node);
 import "DPI-C" function void stream_core_length(
   input int node,
@@ -61,9 +68,19 @@ import "DPI-C" function void stream_add(
   input int valid,
   input int data
 );
+import "DPI-C" function void stream_add_lane(
+  input int lane,
+  input longint cycle,
+  input int valid,
+  input int data
+);
 import "DPI-C" function int stream_predict(input int fill);
 import "DPI-C" function int stream_filled(input int index);
 import "DPI-C" function longint stream_expect_bus(input longint cycle);
+import "DPI-C" function longint stream_expect_pins(
+  input int pair,
+  input longint cycle
+);
 import "DPI-C" function longint stream_expect_node(
   input int node,
   input longint cycle
@@ -217,8 +234,10 @@ typedef struct packed {
 } bus_entry_t;
 
 bus_entry_t bus_stream[$];
+bus_entry_t bus1_stream[$];  // pin pair 1, from the same cycle
 longint bus_start = 0;  // pin cycle of the first entry
 bit bus_playing = 1'b0;
+int pair1_noise_percent = 0;  // chance of a valid word on idle pin pair 1
 
 always @(posedge clk) begin : bus_driver
   longint next;
@@ -235,6 +254,21 @@ always @(posedge clk) begin : bus_driver
   i_tbus_data  <= data;
 end
 
+always @(posedge clk) begin : bus1_driver
+  longint next;
+  logic valid;
+  logic [BUS_WIDTH-1:0] data;
+  next  = bus_cycle + 1;
+  valid = $urandom_range(99) < pair1_noise_percent;
+  data  = BUS_WIDTH'($urandom());
+  if (bus_playing && next >= bus_start && next < bus_start + bus1_stream.size()) begin
+    valid = bus1_stream[next-bus_start].pin_valid;
+    data  = bus1_stream[next-bus_start].data;
+  end
+  i_tbus1_valid <= valid;
+  i_tbus1_data  <= data;
+end
+
 // MONITORS
 typedef struct {
   longint cycle;
@@ -243,6 +277,7 @@ typedef struct {
 
 bus_word_t bus_returned[$];
 bit bus_check = 1'b1;  // returned stream against the model
+bit pair0_check = 1'b1;  // pin pair 0 against the model, under bus_check
 bit node_check = 1'b1;  // core outputs against the model
 int net_errors = 0;
 longint node_shifts[NUM_NODES];
@@ -263,7 +298,7 @@ always @(posedge clk) begin : bus_monitor
   logic [BUS_WIDTH-1:0] care;
   if (i_rst_n === 1'b1 && !reset_before) begin
     if (o_tbus_valid === 1'b1) bus_returned.push_back('{bus_cycle, o_tbus_data});
-    if (bus_check) begin
+    if (bus_check && pair0_check) begin
       expected = stream_expect_bus(bus_cycle);
       care = expected[31:16];
       if (o_tbus_valid !== expected[32]) begin
@@ -275,6 +310,49 @@ always @(posedge clk) begin : bus_monitor
                   "cycle %0d: o_tbus_data %h, expected %h (compared bits %h)",
                   bus_cycle,
                   o_tbus_data,
+                  expected[15:0],
+                  care
+                  ));
+      end
+    end
+  end
+end
+
+// Pin pair 1 returns segment 1's stream in parallel mode and stays 0 in serial
+// mode. After a mode change, and while slot 87 shifts in place, its return
+// register may still hold the old mode's last word for a few cycles.
+bus_word_t bus1_returned[$];
+bit seg_parallel = 1'b0;  // parallel mode, as last written into slot 87
+longint seg_mode_cycle = 0;  // cycle of the last mode change
+localparam int MODE_SETTLE_CYCLES = 40;
+
+always @(posedge clk) begin : bus1_monitor
+  longint expected;
+  logic [BUS_WIDTH-1:0] care;
+  if (net_sib_open[BUS_CONFIG_SLOT]) seg_mode_cycle = bus_cycle;
+  if (i_rst_n === 1'b1 && !reset_before) begin
+    if (o_tbus1_valid === 1'b1) bus1_returned.push_back('{bus_cycle, o_tbus1_data});
+    if (!seg_parallel && bus_cycle > seg_mode_cycle + MODE_SETTLE_CYCLES) begin
+      if (o_tbus1_valid !== 1'b0 || o_tbus1_data !== '0) begin
+        net_error($sformatf(
+                  "cycle %0d: pin pair 1 returns valid %b data %h in serial mode",
+                  bus_cycle,
+                  o_tbus1_valid,
+                  o_tbus1_data
+                  ));
+      end
+    end else if (seg_parallel && bus_check) begin
+      expected = stream_expect_pins(1, bus_cycle);
+      care = expected[31:16];
+      if (o_tbus1_valid !== expected[32]) begin
+        net_error($sformatf(
+                  "cycle %0d: o_tbus1_valid %b, expected %b", bus_cycle, o_tbus1_valid, expected[32]
+                  ));
+      end else if (expected[32] && ((o_tbus1_data ^ expected[15:0]) & care) !== '0) begin
+        net_error($sformatf(
+                  "cycle %0d: o_tbus1_data %h, expected %h (compared bits %h)",
+                  bus_cycle,
+                  o_tbus1_data,
                   expected[15:0],
                   care
                   ));
@@ -365,10 +443,20 @@ int geo_words = 1;  // W
 int geo_mask_words = 1;  // Wm
 int geo_slices = 1;  // P
 
+// segment 1's geometry from slot 87
+int seg1_words = 1;
+int seg1_mask_words = 1;
+int seg1_slices = 1;
+
 function automatic void node_cfg_reset();
   geo_words = 1;
   geo_mask_words = 1;
   geo_slices = 1;
+  seg1_words = 1;
+  seg1_mask_words = 1;
+  seg1_slices = 1;
+  seg_parallel = 1'b0;
+  seg_mode_cycle = -1000;
   foreach (node_cfg[n]) node_cfg[n] = '{1'b0, 1'b0, 1, 0, 0, 1, 0};
 endfunction
 
@@ -540,12 +628,62 @@ function automatic void put_control(logic [1:0] op, bit mask_follows);
   stream_words.push_back(control(op, mask_follows));
 endfunction
 
+// SEGMENT 1'S STREAM
+// In parallel mode segment 1's stream is built with the same helpers: its
+// geometry and buffers are swapped in for those of segment 0 around the build.
+logic [BUS_WIDTH-1:0] other_words[$];
+int other_slice_word[$];
+int other_mask_word[$];
+int other_control_word[$];
+int other_word_entry[$];
+int seg_building = 0;  // segment whose stream the helpers now build
+
+function automatic void stream_swap_segment();
+  logic [BUS_WIDTH-1:0] words[$];
+  int indices[$];
+  bus_entry_t entries[$];
+  int value;
+  words = stream_words;
+  stream_words = other_words;
+  other_words = words;
+  indices = slice_word;
+  slice_word = other_slice_word;
+  other_slice_word = indices;
+  indices = mask_word;
+  mask_word = other_mask_word;
+  other_mask_word = indices;
+  indices = control_word;
+  control_word = other_control_word;
+  other_control_word = indices;
+  indices = word_entry;
+  word_entry = other_word_entry;
+  other_word_entry = indices;
+  entries = bus_stream;
+  bus_stream = bus1_stream;
+  bus1_stream = entries;
+  value = geo_words;
+  geo_words = seg1_words;
+  seg1_words = value;
+  value = geo_mask_words;
+  geo_mask_words = seg1_mask_words;
+  seg1_mask_words = value;
+  value = geo_slices;
+  geo_slices = seg1_slices;
+  seg1_slices = value;
+  seg_building = 1 - seg_building;
+endfunction
+
+// Nodes that take the stream being built
+function automatic bit node_in_build(int n);
+  return !seg_parallel || n / 4 == seg_building;
+endfunction
+
 function automatic void put_mask_slice();
   logic [16*16-1:0] bits;
   mask_word.push_back(stream_words.size());
   for (int b = 0; b < 16 * geo_mask_words; b++) bits[b] = 1'($urandom());
   for (int n = 0; n < NUM_NODES; n++) begin
-    if (node_cfg[n].enable) begin
+    if (node_cfg[n].enable && node_in_build(n)) begin
       for (int i = 0; i < node_cfg[n].channels; i++) begin
         bits[node_cfg[n].mask_offset+i] = ($urandom_range(99) < mask_bit_percent);
       end
@@ -603,17 +741,25 @@ function automatic void stream_append_ignored(int count);
   end
 endfunction
 
+// The stream being built goes first, so that the fill's indices are those of
+// bus_stream.
 function automatic void model_load_stream(longint start);
   stream_clear();
   foreach (bus_stream[i])
-  stream_add(start + i, int'(bus_stream[i].taken), int'(bus_stream[i].data));
+  stream_add_lane(seg_building, start + i, int'(bus_stream[i].taken), int'(bus_stream[i].data));
+  foreach (bus1_stream[i])
+  stream_add_lane(1 - seg_building, start + i, int'(bus1_stream[i].taken),
+                  int'(bus1_stream[i].data));
 endfunction
 
 // Writes the responses of a clean run into every expected field, so that only
 // injected errors and flipped expected bits fail.
 function automatic void stream_fill_expected();
   int warnings;
-  model_load_stream(bus_cycle + 1000);
+  stream_clear();
+  foreach (bus_stream[i])
+  stream_add_lane(seg_building, bus_cycle + 1000 + i, int'(bus_stream[i].taken),
+                  int'(bus_stream[i].data));
   warnings = stream_predict(1);
   if (warnings != 0) tb_error($sformatf("stream model: %0d warnings in the fill", warnings));
   foreach (bus_stream[i])
@@ -654,7 +800,10 @@ task automatic stream_launch();
   if (warnings != 0) tb_error($sformatf("stream model: %0d warnings", warnings));
   foreach (shifts_before[n]) shifts_before[n] = node_shifts[n];
   bus_returned.delete();
+  bus1_returned.delete();
   run_end = run_start + bus_stream.size() + stream_latency() + drain_cycles;
+  if (seg_parallel && bus1_stream.size() + stream_latency_of(1) > bus_stream.size() + stream_latency())
+    run_end = run_start + bus1_stream.size() + stream_latency_of(1) + drain_cycles;
   bus_start = run_start;
   bus_playing = 1'b1;
 endtask
@@ -691,6 +840,10 @@ task automatic stream_finish();
   end
   $display("run of %0d cycles from %0d: %0d words returned", bus_stream.size(), run_start,
            bus_returned.size());
+  if (seg_parallel) begin
+    $display("pin pair 1: run of %0d cycles, %0d words returned", bus1_stream.size(),
+             bus1_returned.size());
+  end
   for (int n = 0; n < NUM_NODES; n++) begin
     if (node_shifts[n] != shifts_before[n] || stream_shift_count(n) != 0) begin
       $display("  node %0d: %0d shifts, model %s", n, node_shifts[n] - shifts_before[n],

@@ -161,7 +161,7 @@ function automatic int seg_width(input int slot);
     SEG_FBM_STATUS: return 33;
     SEG_SCHED_CONFIG: return 138;
     SEG_SCHED_STATUS: return 22;
-    SEG_BUS_CONFIG: return 0;
+    SEG_BUS_CONFIG: return 33;
     default: return spec_shadow_offset(NUM_MEMS);
   endcase
 endfunction
@@ -170,7 +170,8 @@ endfunction
 function automatic bit seg_built(int slot);
   case (seg_kind(slot))
     SEG_LBIST_CONFIG, SEG_LBIST_STATUS, SEG_LBIST_SIG: return LBIST_EN;
-    SEG_FBM_CONFIG, SEG_FBM_STATUS, SEG_SCHED_CONFIG, SEG_SCHED_STATUS, SEG_BUS_CONFIG: return 1'b0;
+    SEG_FBM_CONFIG, SEG_FBM_STATUS, SEG_SCHED_CONFIG, SEG_SCHED_STATUS: return 1'b0;
+    SEG_BUS_CONFIG: return BUS_SEGMENTS == 2;
     default: return 1'b1;
   endcase
 endfunction
@@ -270,6 +271,19 @@ function automatic int spec_latency(int selected);
   return 2 + NODE_LATENCY * selected + (NUM_NODES - selected) + 7 * PIPE_STAGES;
 endfunction
 
+function automatic bit net_parallel();
+  return BUS_SEGMENTS == 2 && net_config[BUS_CONFIG_SLOT][0];
+endfunction
+
+// Latency of a pin pair for the configuration in the model, 0 for pin pair 1
+// in serial mode
+function automatic int spec_pair_latency(int pair);
+  int selected = 0;
+  if (!net_parallel()) return pair == 0 ? spec_latency(net_selected_nodes()) : 0;
+  for (int n = 4 * pair; n < 4 * pair + 4; n++) selected += int'(net_config[1+2*n][0]);
+  return 2 + NODE_LATENCY * selected + (4 - selected) + 3 * PIPE_STAGES;
+endfunction
+
 function automatic bit log_only_fixed();
   return !BIRA_EN || !BIRA_ENGINE_BUILT;
 endfunction
@@ -282,12 +296,13 @@ function automatic seg_value_t seg_expected(int slot);
   kind  = seg_kind(slot);
   case (kind)
     SEG_GLOBAL: begin
-      value[31:24] = 8'(spec_latency(net_selected_nodes()));
+      value[31:24] = 8'(spec_pair_latency(0));
       value[32] = IST_EN;
       value[33] = BIRA_EN;
       value[34] = COMPARE_EN;
     end
     SEG_NODE_CONFIG: if (!COMPARE_EN) value[1] = 1'b0;
+    SEG_BUS_CONFIG: value[32:25] = 8'(spec_pair_latency(1));
     SEG_FIFO_CONFIG: if (log_only_fixed()) value[3:0] = 4'b0001;
     SEG_COLLAR_CONFIG: if (spec_read_latency(seg_unit(slot)) == 1) value[4] = 1'b0;
     default: ;

@@ -11,6 +11,7 @@ module shk_tb
     parameter bit AUTH_EN = 1'b1,
     parameter bit FBM_EN = 1'b1,
     parameter bit SCHED_EN = 1'b1,
+    parameter int unsigned BUS_SEGMENTS = 2,
     parameter int unsigned PIPE_STAGES = 0,
     parameter int unsigned FIFO_DEPTH = 8
 );
@@ -50,6 +51,10 @@ module shk_tb
   logic i_tbus_valid;
   logic [BUS_WIDTH-1:0] o_tbus_data;
   logic o_tbus_valid;
+  logic [BUS_WIDTH-1:0] i_tbus1_data;
+  logic i_tbus1_valid;
+  logic [BUS_WIDTH-1:0] o_tbus1_data;
+  logic o_tbus1_valid;
 
   // CORES
   logic [NUM_NODES-1:0][CHANNELS-1:0] o_core_scan_in;
@@ -142,6 +147,7 @@ module shk_tb
       .AUTH_EN(AUTH_EN),
       .FBM_EN(FBM_EN),
       .SCHED_EN(SCHED_EN),
+      .BUS_SEGMENTS(BUS_SEGMENTS),
       .PIPE_STAGES(PIPE_STAGES),
       .FIFO_DEPTH(FIFO_DEPTH),
       .MEM_TABLE(TABLE)
@@ -214,6 +220,7 @@ module shk_tb
   `include "ist_env.svh"
   `include "lbist_env.svh"
   `include "auth_env.svh"
+  `include "seg_env.svh"
 
   // TESTS
   `include "setup_tests.svh"
@@ -225,11 +232,12 @@ module shk_tb
   `include "gate_tests.svh"
   `include "lbist_tests.svh"
   `include "auth_tests.svh"
+  `include "seg_tests.svh"
 
   // TEST GROUPS IN INITIAL BLOCKS OF THEIR OWN
   // The second simulator builds each initial block as one function, and the main one
-  // is already its largest C++ file. The logic BIST and lock tests therefore run
-  // in blocks of their own, started by the main block.
+  // is already its largest C++ file. The logic BIST, lock and bus segment tests
+  // therefore run in blocks of their own, started by the main block.
   string group_test;
   bit lbist_go = 1'b0;
   bit lbist_found = 1'b0;
@@ -237,6 +245,9 @@ module shk_tb
   bit auth_go = 1'b0;
   bit auth_found = 1'b0;
   bit auth_done = 1'b0;
+  bit seg_go = 1'b0;
+  bit seg_found = 1'b0;
+  bit seg_done = 1'b0;
 
   initial begin : lbist_group
     wait (lbist_go);
@@ -248,6 +259,12 @@ module shk_tb
     wait (auth_go);
     run_auth_test(group_test, auth_found);
     auth_done = 1'b1;
+  end
+
+  initial begin : seg_group
+    wait (seg_go);
+    run_seg_test(group_test, seg_found);
+    seg_done = 1'b1;
   end
 
   initial begin : main
@@ -279,6 +296,11 @@ module shk_tb
       auth_go = 1'b1;
       wait (auth_done);
       found = auth_found;
+    end
+    if (!found) begin
+      seg_go = 1'b1;
+      wait (seg_done);
+      found = seg_found;
     end
     if (!found) tb_error($sformatf("unknown test '%s'", name));
 
