@@ -18,7 +18,7 @@ include tools/flow.mk
 include tools/pnr.mk
 include tools/gate.mk
 
-.PHONY: lint test test-default-table repair-rate coverage formal elab synth mutants mutants-draw clean FORCE
+.PHONY: lint test test-default-table repair-rate seg-figures coverage formal elab synth mutants mutants-draw clean FORCE
 
 # LINT
 lint: $(BUILDS:%=build/lint/%.log)
@@ -49,6 +49,15 @@ repair-rate:
 	@python3 dv/run_tests.py $(REPAIR_OUT)/rate.list --out $(REPAIR_OUT) -j 1; \
 	  status=$$?; grep -h -e "^maps" -e "repair rate" -e "C model" \
 	  $(REPAIR_OUT)/engine_repair_rate.1/test.log; exit $$status
+
+# Figures of the split six-core set, from the pins and from the sequencer
+SEG_OUT ?= build/seg-figures
+
+seg-figures:
+	@mkdir -p $(SEG_OUT)
+	@printf "seg_split_pins 61\nseg_split_ist 71\n" > $(SEG_OUT)/split.list
+	@python3 dv/run_tests.py $(SEG_OUT)/split.list --out $(SEG_OUT) -j 2; \
+	  status=$$?; grep -h "^METRIC split" $(SEG_OUT)/seg_split_*/test.log; exit $$status
 
 # COVERAGE
 # Every list but the long runs, on the small table, on Verilator with coverage, then the report

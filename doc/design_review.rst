@@ -368,3 +368,45 @@ a run that ends early always shows an overrun. The node's own assertions
 failed on a request held without an acknowledge while its configuration was
 shifted, which the specification allows, so they are off while its
 configuration SIB is open.
+
+Review of the fail-bitmap upload, the scheduler and the bus segments
+--------------------------------------------------------------------
+
+The plan for the three features of release 1.2 was reviewed before their
+design. The fixes below are in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 32 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+   * - B1
+     - high
+     - The split six-core set at ``P = 12`` with 3-word mask slices carries
+       72 of 76 words (94.7 %) per segment. It also leaves the first node of
+       each segment four cycles for its clock controller, against the
+       released limit of seven, so the released controllers overrun on
+       every pattern.
+     - Each segment's mask slice is padded to 6 words, which keeps the
+       released response limits of 7, 9 and 11 cycles, and the set runs at
+       ``P = 24``: 95.4 % per segment and 51 % of the serial cycles.
+     - ``seg_split_pins`` and ``seg_split_ist`` (every acknowledge at the
+       released limit without overrun, efficiency, overhead and cycle ratio
+       against their targets, ``make seg-figures``)
+   * - B2
+     - high
+     - A PLAY on both lanes needs one read beat a cycle. With 16-beat bursts,
+       two outstanding and the released 128-byte fetch-ahead, a burst can
+       only issue 18 cycles before its first use once 18 words are untaken,
+       so reads reach about 0.89 beats a cycle and the split set takes 57 %
+       of the serial cycles.
+     - Read bursts of at most 8 beats within a 32-byte block, with four
+       outstanding, inside the released fetch-ahead and four-word buffer. The
+       specification states the burst rule.
+     - ``seg_play_rate`` (a two-lane PLAY at read latency 16 with no gap on
+       either lane), the AXI model's check of burst length, boundary and
+       outstanding reads in every sequencer test

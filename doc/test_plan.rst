@@ -94,9 +94,37 @@ Tests
        ``auth_chain_reload`` (relock and TRST part-way through a chain scan),
        ``auth_resets``, ``auth_secrecy`` (one session under two keys),
        ``auth_build_off``, ``auth_gate``
+   * - Bus segments
+     - ``seg_pins_two_sets`` (parallel mode from both pin pairs: pattern sets
+       of different geometry, compare on and off, masks, fields ending in the
+       last word, offsets moved between sets, captures on both segments in
+       the same cycles), ``seg_mode_change`` (serial, parallel and serial
+       again while idle, words on pin pair 1 in serial mode, both latencies
+       measured against slot 87, the global segment and ``BUILD``),
+       ``seg_path``, ``seg_play_rate`` (a two-lane PLAY at read latency 16
+       with no gap on either lane, a padded lane, and a SCAN right after it
+       that must wait for the longer segment), ``seg_play_mixed`` (single-lane
+       PLAYs, unequal sets finished on one lane, random read latency and
+       backpressure), ``seg_lane_unknown``, ``seg_split_pins`` and
+       ``seg_split_ist`` (the split six-core target, below),
+       ``seg_resets`` (``i_rst_n`` and ``i_trst_n`` during a two-lane PLAY,
+       with an access in the first cycle after each), ``seg_fbm_upload``
+       (fail entries on pin pair 0 while segment 1 streams), and the released
+       ``net_*``, ``ist_play_stream`` and ``seg_path`` with
+       ``BUS_SEGMENTS`` = 1
    * - Reset from unknown state
      - ``gate_reset_x`` (every control output known after reset, also run
        on the netlist by ``make gate``)
+
+The split six-core tests run cores 0 to 2 on segment 0 and cores 4 to 6 on
+segment 1 with ``P = 24``, 6-word mask slices and every clock controller at
+the released response limit (7, 9 and 11 cycles on each segment). They run
+the same cores in serial mode first, from the pins and from the sequencer at
+read latency 16, and fail when a node overruns, when a segment carries less
+than 95 % stimulus and expected bits, when a pattern costs more than 8 words
+of overhead, or when the parallel set takes more than 55 % of the serial
+cycles. Gaps in a returned stream count as overhead. ``make seg-figures``
+runs both and prints the figures.
 
 Formal
 ------
