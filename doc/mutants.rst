@@ -18,6 +18,10 @@ datapath, and the fault on each line was drawn from a fixed list of operators.
 A unit's lines come from ``shk_UNIT.sv``, ``shk_UNIT_*.sv`` and any other file
 named after the unit in ``dv/mutants/units.list``. Files that a longer unit
 name takes belong to that unit, so ``bira`` does not draw from ``bira_engine``.
+A feature that changes units drawn before draws again over its own new unit
+and the lines it added to the others since a given revision (``make
+mutants-draw UNIT=fbm,mbc SINCE=rev``), and its rows carry the first unit's
+name.
 Rows are only ever added. A row is removed only if it no longer builds or its
 line is gone.
 
@@ -29,8 +33,8 @@ line is gone.
    "M003", "cfg", "rtl/shk_cfg_seg.sv:26", "shift_nxt = (shift_r & ~RO_MASK) | (i_ro_value & RO_MASK);", "shift_nxt = (shift_r & ~RO_MASK) | (i_ro_value | RO_MASK);", "setup_readback", "killed"
    "M004", "cfg", "rtl/shk_cfg_seg.sv:27", "end else if (i_sel && i_scan_ctl.shift) begin", "end else if (!(i_sel && i_scan_ctl.shift)) begin", "setup_readback", "killed"
    "M005", "cfg", "rtl/shk_cfg_sib.sv:31", "open_r <= 1'b0;", "open_r <= 1'b1;", "setup_readback", "killed"
-   "M006", "pipe", "rtl/shk_pipe.sv:96", "if (i_node_enable[n]) latency = latency + LATENCY_W'(SELECT_EXTRA);", "if (!(i_node_enable[n])) latency = latency + LATENCY_W'(SELECT_EXTRA);", "net_bypass_latency", "killed"
-   "M007", "pipe", "rtl/shk_pipe.sv:34", "in_r.valid <= 1'b0;", "in_r.valid <= 1'b1;", "net_bypass_latency", "killed"
+   "M006", "pipe", "rtl/shk_pipe.sv:230", "if (i_node_enable[n]) latency = latency + LATENCY_W'(SELECT_EXTRA);", "if (!(i_node_enable[n])) latency = latency + LATENCY_W'(SELECT_EXTRA);", "net_bypass_latency", "killed"
+   "M007", "pipe", "rtl/shk_pipe.sv:110", "in_r.valid <= 1'b0;", "in_r.valid <= 1'b1;", "net_bypass_latency", "killed"
    "M008", "node", "rtl/shk_node.sv:282", "end else if (request_r && (wait_r != cfg.window)) begin", "end else if (request_r || (wait_r != cfg.window)) begin", "net_capture_late", "killed"
    "M009", "node", "rtl/shk_node.sv:335", "shift_r <= 1'b0;", "shift_r <= 1'b1;", "net_six_nodes", "killed"
    "M010", "node", "rtl/shk_node.sv:151", "assign take = i_bus.valid && cfg.enable && !framing_r;", "assign take = i_bus.valid && cfg.enable || !framing_r;", "net_six_nodes", "killed"
@@ -45,16 +49,16 @@ line is gone.
    "M020", "col", "rtl/shk_col.sv:250", "inside_r <= 1'b0;", "inside_r <= 1'b1;", "mem_reset_lat2", "killed"
    "M021", "bira", "rtl/shk_bira.sv:158", "captured_valid_r <= 1'b0;", "captured_valid_r <= 1'b1;", "proof", "equivalent"
    "M024", "bira", "rtl/shk_bira_fifo.sv:77", ".i_re(1'b1),", ".i_re(1'b0),", "mem_faillog_drain", "killed"
-   "M025", "ist", "rtl/shk_ist.sv:445", "end else if (drain_r != '0) begin", "end else if (drain_r == '0) begin", "ist_play_stream", "killed"
+   "M025", "ist", "rtl/shk_ist.sv:470", "end else if (drain_r != '0) begin", "end else if (drain_r == '0) begin", "ist_play_stream", "killed"
    "M026", "ist", "rtl/shk_ist_fifo.sv:39", "assign o_head_valid = (count_r != '0) & ~fresh_r;", "assign o_head_valid = (count_r != '0) & fresh_r;", "ist_play_stream", "killed"
-   "M027", "ist", "rtl/shk_ist_fetch.sv:89", "& (32'(window_r) + 32'(burst_words) <= WINDOW);", "| (32'(window_r) + 32'(burst_words) <= WINDOW);", "ist_play_stream", "killed"
-   "M028", "regs", "rtl/shk_regs.sv:327", "start_r <= 1'b0;", "start_r <= 1'b1;", "ist_regs", "killed"
+   "M027", "ist", "rtl/shk_ist_fetch.sv:94", "& (32'(window_r) + 32'(burst_words) <= WINDOW);", "| (32'(window_r) + 32'(burst_words) <= WINDOW);", "ist_play_stream", "killed"
+   "M028", "regs", "rtl/shk_regs.sv:336", "start_r <= 1'b0;", "start_r <= 1'b1;", "ist_regs", "killed"
    "M030", "rep", "rtl/shk_rep_prog.sv:311", "if (ptr_r == FUSE_END) begin", "if (!(ptr_r == FUSE_END)) begin", "fuse_verify_program", "killed"
    "M031", "rep", "rtl/shk_rep_prog.sv:165", "assign is_start = (encode_r == ENC_HEAD) & (count_r == '0);", "assign is_start = (encode_r == ENC_HEAD) | (count_r == '0);", "fuse_verify_program", "killed"
    "M032", "rep", "rtl/shk_rep_prog.sv:168", "assign o_walk_step = go & (encode_r == ENC_BODY);", "assign o_walk_step = go | (encode_r == ENC_BODY);", "fuse_verify_program", "killed"
    "M033", "rep", "rtl/shk_rep_parse.sv:155", "failed = 1'b1;", "failed = 1'b0;", "fuse_load_error", "killed"
    "M034", "bira_engine", "rtl/shk_bira_candidate.sv:80", "assign io_shortage = ((first_open | last_open) & (&i_value.io_en))", "assign io_shortage = ((first_open | last_open) | (&i_value.io_en))", "engine_random", "killed"
-   "M035", "lbist", "rtl/shk_top.sv:473", "assign start_block[c] = chain_busy | analysis_busy[c];", "assign start_block[c] = chain_busy & analysis_busy[c];", "mem_chain_lock", "killed"
+   "M035", "lbist", "rtl/shk_top.sv:516", "assign start_block[c] = chain_busy | analysis_busy[c];", "assign start_block[c] = chain_busy & analysis_busy[c];", "mem_chain_lock", "killed"
    "M036", "lbist", "rtl/shk_lbist.sv:315", "end else if (compact) begin", "end else if (!(compact)) begin", "lbist_signatures", "killed"
    "M037", "lbist", "rtl/shk_lbist.sv:165", "assign overrun_end = timeout && !load_next;", "assign overrun_end = timeout && load_next;", "lbist_overrun", "killed"
    "M038", "lbist", "rtl/shk_lbist.sv:236", "last_load_r <= 1'b0;", "last_load_r <= 1'b1;", "proof", "equivalent"
@@ -62,6 +66,10 @@ line is gone.
    "M040", "auth", "rtl/shk_auth_present.sv:59", "assign o_done = (round_r == ROUND_FINAL);", "assign o_done = (round_r != ROUND_FINAL);", "auth_unlock", "killed"
    "M041", "auth", "rtl/shk_auth_present.sv:128", "| ({AUTH_BLOCK_W{in_round}} & permuted)", "| ({AUTH_BLOCK_W{in_round}} | permuted)", "auth_unlock", "killed"
    "M042", "auth", "rtl/shk_tap.sv:63", ".RESET(1'b1)", ".RESET(1'b0)", "proof", "equivalent"
+   "M043", "pipe", "rtl/shk_pipe.sv:205", "out1_r.valid <= 1'b0;", "out1_r.valid <= 1'b1;", "proof", "not run"
+   "M044", "pipe", "rtl/shk_ist.sv:468", "if (play_word) begin", "if (!(play_word)) begin", "ist_play_stream", "not run"
+   "M045", "pipe", "rtl/shk_pipe.sv:97", "assign o_cfg_so = 1'b0;", "assign o_cfg_so = 1'b1;", "proof", "not run"
+   "M046", "pipe", "rtl/shk_ist.sv:293", "play_word = 1'b0;", "play_word = 1'b1;", "ist_play_stream", "not run"
 
 Checkers on planted bugs
 ------------------------

@@ -25,6 +25,9 @@ proofs=(
   "lbist unbounded"
   "lbist_cover depth 70"
   "auth unbounded"
+  "seg unbounded"
+  "mutant_m043 unbounded"
+  "mutant_m045 unbounded"
 )
 
 mkdir -p "$out" || exit 1

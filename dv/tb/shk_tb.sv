@@ -51,8 +51,8 @@ module shk_tb
   logic i_tbus_valid;
   logic [BUS_WIDTH-1:0] o_tbus_data;
   logic o_tbus_valid;
-  logic [BUS_WIDTH-1:0] i_tbus1_data;
-  logic i_tbus1_valid;
+  logic [BUS_WIDTH-1:0] i_tbus1_data = '0;
+  logic i_tbus1_valid = 1'b0;
   logic [BUS_WIDTH-1:0] o_tbus1_data;
   logic o_tbus1_valid;
 
