@@ -61,6 +61,10 @@ static const field_entry_t fields[] = {
     FIELD("BUILD.auth_en", SHK_BUILD_AUTH_EN),
 #endif
     FIELD("BUILD.latency", SHK_BUILD_LATENCY),
+#ifdef SHK_BUILD_SEGMENTS_SHIFT
+    FIELD("BUILD.segments", SHK_BUILD_SEGMENTS),
+    FIELD("BUILD.latency1", SHK_BUILD_LATENCY1),
+#endif
     FIELD("IST_CTRL.start", SHK_IST_CTRL_START),
     FIELD("IST_CTRL.lock", SHK_IST_CTRL_LOCK),
     FIELD("IST_STATUS.busy", SHK_IST_STATUS_BUSY),

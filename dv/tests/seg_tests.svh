@@ -156,6 +156,9 @@ task automatic test_seg_mode_change();
     seg_print_layout();
     seg_read_latencies(latency0, latency1);
     seg_check_build($sformatf("round %0d", round));
+    // slot 87 shifts in place in every scan that has it open, so pin pair 1
+    // carries words only once it is closed
+    seg_open_status();
     pinbus_set(1'b1);
     pair1_noise_percent = parallel ? 0 : 60;
 
@@ -183,7 +186,6 @@ task automatic test_seg_mode_change();
       tb_error($sformatf("round %0d: slot 87 reports latency %0d in serial mode", round, latency1));
     end
 
-    seg_open_status();
     seg_clear_streams();
     if (parallel) begin
       seg_build(1);
