@@ -154,9 +154,11 @@ function automatic int seg_gaps(bus_word_t returned[$]);
   return gaps;
 endfunction
 
-// Feeds the words that came back on both pin pairs to the stream model, each
-// lane at its own latency, then compares the core trace, the shift and
-// capture counts and the returned words with what was played.
+// The played words go to the stream model at the cycles in which the words
+// came back on each pin pair, less that pair's latency. The model's returned
+// streams, with the responses of compare-off nodes, are then compared with
+// what came back, and the core trace and the shift and capture counts with
+// the model's.
 task automatic seg_ist_check(input logic [BUS_WIDTH-1:0] played0[$],
                              input logic [BUS_WIDTH-1:0] played1[$]);
   bus_word_t returned[$];
@@ -186,25 +188,13 @@ task automatic seg_ist_check(input logic [BUS_WIDTH-1:0] played0[$],
       tb_error($sformatf(
                "pin pair %0d: %0d words returned, %0d played", pair, returned.size(), played.size()));
     end
-    foreach (returned[i]) begin
-      if (i < played.size() && returned[i].data !== played[i]) begin
-        tb_error($sformatf(
-                 "pin pair %0d: returned word %0d is %h, played %h",
-                 pair,
-                 i,
-                 returned[i].data,
-                 played[i]
-                 ));
-        break;
-      end
-    end
     if (returned.size() == 0) continue;
     first = returned[0].cycle - latency;
     last  = returned[$].cycle - latency;
     next  = 0;
     for (longint c = first; c <= last; c++) begin
       if (next < returned.size() && returned[next].cycle - latency == c) begin
-        stream_add_lane(pair, c, 1, int'(returned[next].data));
+        stream_add_lane(pair, c, 1, next < played.size() ? int'(played[next]) : 0);
         next++;
       end else begin
         stream_add_lane(pair, c, 0, 0);
@@ -214,6 +204,29 @@ task automatic seg_ist_check(input logic [BUS_WIDTH-1:0] played0[$],
   if (bus_returned.size() == 0 && bus1_returned.size() == 0) return;
   warnings = stream_predict(0);
   if (warnings != 0) tb_error($sformatf("stream model: %0d warnings", warnings));
+
+  errors = 0;
+  for (int pair = 0; pair < 2; pair++) begin
+    if (pair == 0) returned = bus_returned;
+    else returned = bus1_returned;
+    foreach (returned[i]) begin
+      expected = stream_expect_pins(pair, returned[i].cycle);
+      if (!expected[32] || ((returned[i].data ^ expected[15:0]) & expected[31:16]) !== '0) begin
+        errors++;
+        if (errors <= BUS_ERROR_PRINTS) begin
+          tb_error($sformatf(
+                   "pin pair %0d: word %0d in cycle %0d is %h, expected %h (valid %b)",
+                   pair,
+                   i,
+                   returned[i].cycle,
+                   returned[i].data,
+                   expected[15:0],
+                   expected[32]
+                   ));
+        end
+      end
+    end
+  end
 
   errors = 0;
   foreach (ist_trace[i]) begin
