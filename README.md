@@ -134,6 +134,8 @@ test per group also under Verilator.
 | Repair rate | 8,933 of 8,933 repairable maps (100.00 %) over 10,000 seeded maps, no false repair | at least 98 % | `make repair-rate` (400 maps in `make test`) |
 | Fuse load, full fuse, OTP latency 8 | 1,594 cycles (default table), 1,222 (small table) | at most 2,000 | `make test-default-table`, `make test` (`fuse_load_timing`) |
 | PLAY rate at AXI read latency 16 | 1.00 bus word per cycle | one word per cycle | `make test` (`ist_play_rate`) |
+| Split six-core set, two bus segments, P = 24 | 95.36 % on each segment, 7 words of overhead per pattern, 774 of 1,510 serial cycles (51.3 %), the same from the pins and from the sequencer at AXI read latency 16, no overrun with every acknowledge at the released limit | at least 95 % per segment, at most 8 words, at most 55 % of the serial cycles | `make seg-figures` (`seg_split_pins`, `seg_split_ist`) |
+| Two-lane PLAY at AXI read latency 16 | 1.00 bus word per cycle on each lane, no gap after the first word | no gap on either lane | `make test` (`seg_play_rate`) |
 | Line and branch coverage of the RTL | 97.8 % of lines (899 of 919), 99.8 % of branches (635 of 636), all 87 cover points hit, with the exclusions of `dv/coverage/exclusions.txt` | at least 90 % | `make coverage` |
 | Planted bugs | 33 of 38 killed, 5 proved equivalent, none waived | every row killed or proved, at most two waived | `make mutants` |
 
