@@ -786,6 +786,8 @@ function automatic void spec_fields(output spec_field_t fields[$]);
       '{"BUILD.lbist_en", 3, 1},
       '{"BUILD.auth_en", 4, 1},
       '{"BUILD.latency", 8, 8},
+      '{"BUILD.segments", 7, 1},
+      '{"BUILD.latency1", 16, 8},
       '{"IST_CTRL.start", 0, 1},
       '{"IST_CTRL.lock", 1, 1},
       '{"IST_STATUS.busy", 0, 1},
@@ -925,7 +927,8 @@ task automatic test_ist_regs();
   // reset values after the fuse load of a blank fuse
   reg_expect("BUILD", reg_put("BUILD.ist_en", IST_EN) | reg_put("BUILD.bira_en", BIRA_EN) | reg_put(
              "BUILD.compare_en", COMPARE_EN) | reg_put("BUILD.lbist_en", LBIST_EN) | reg_put(
-             "BUILD.auth_en", AUTH_EN) | reg_put("BUILD.latency", spec_latency(0)));
+             "BUILD.auth_en", AUTH_EN) | reg_put("BUILD.latency", spec_latency(0)) | reg_put(
+             "BUILD.segments", BUS_SEGMENTS == 2));
   reg_expect("IST_CTRL", 0);
   reg_expect("IST_STATUS", 0);
   reg_expect("IST_PROG_ADDR", 0);
