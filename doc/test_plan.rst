@@ -314,6 +314,24 @@ reads them from ``IST_STATUS``.
      - a read beat has an error response
    * - ``cover_axi_write_error``
      - a write response is an error
+   * - ``cover_seg_two_lane_word``
+     - the sequencer puts a word on both lanes in one cycle
+   * - ``cover_seg_lane1_only``
+     - the sequencer puts a word on lane 1 alone
+   * - ``cover_seg_scan_after_two_lanes``
+     - a SCAN waits for the bus to drain while the two segments' latencies
+       differ
+   * - ``cover_seg_lane_refused``
+     - a PLAY header has a lane field that the mode does not allow
+   * - ``cover_seg_parallel_on``
+     - the bus changes to parallel mode
+   * - ``cover_seg_parallel_off``
+     - the bus changes back to serial mode
+   * - ``cover_seg_both_pins``
+     - both pin pairs carry a valid word in one cycle in parallel mode, with
+       the pin-bus enable set
+   * - ``cover_seg_pair1_return``
+     - pin pair 1 returns a valid word
    * - ``cover_apb_unmapped``
      - an access to an unmapped word address completes with ``pslverr``
    * - ``cover_apb_misaligned``
