@@ -99,7 +99,8 @@ Tests
        of different geometry, compare on and off, masks, fields ending in the
        last word, offsets moved between sets, captures on both segments in
        the same cycles), ``seg_mode_change`` (serial, parallel and serial
-       again while idle, words on pin pair 1 in serial mode, both latencies
+       again while idle, words on pin pair 1 in serial mode and on both pin
+       pairs with the pin-bus enable 0, both latencies
        measured against slot 87, the global segment and ``BUILD``),
        ``seg_path``, ``seg_play_rate`` (a two-lane PLAY at read latency 16
        with no gap on either lane, a padded lane, and a SCAN right after it
@@ -108,7 +109,9 @@ Tests
        backpressure), ``seg_lane_unknown``, ``seg_split_pins`` and
        ``seg_split_ist`` (the split six-core target, below),
        ``seg_resets`` (``i_rst_n`` and ``i_trst_n`` during a two-lane PLAY,
-       with an access in the first cycle after each), ``seg_fbm_upload``
+       with an access in the first cycle after each),
+       ``seg_pinbus_preempt`` (the pin-bus enable set during a two-lane PLAY,
+       then words on both pin pairs), ``seg_fbm_upload``
        (fail entries on pin pair 0 while segment 1 streams), and the released
        ``net_*``, ``ist_play_stream`` and ``seg_path`` with
        ``BUS_SEGMENTS`` = 1

@@ -159,6 +159,21 @@ task automatic test_seg_mode_change();
     // slot 87 shifts in place in every scan that has it open, so pin pair 1
     // carries words only once it is closed
     seg_open_status();
+    if (parallel) begin
+      // words on both pin pairs, START among them, while the pin-bus enable is 0
+      pinbus_set(1'b0);
+      seg_clear_streams();
+      stream_append_ignored(60);
+      seg_build(1);
+      stream_append_ignored(60);
+      seg_build(0);
+      stream_launch();
+      stream_finish();
+      if (bus_returned.size() != 0 || bus1_returned.size() != 0) begin
+        tb_error($sformatf("%0d and %0d words returned from pins that the block must ignore",
+                           bus_returned.size(), bus1_returned.size()));
+      end
+    end
     pinbus_set(1'b1);
     pair1_noise_percent = parallel ? 0 : 60;
 
@@ -715,6 +730,10 @@ task automatic test_seg_resets();
   pair1_noise_percent = 0;
   u_axi_mem.ready_in_reset = 1'b0;
   mem_wait_ready();
+  // serial mode and segment 1's geometry cleared, read through slot 87
+  seg_read_latencies(latency0, latency1);
+  if (latency1 != 0) tb_error($sformatf("slot 87 reports latency %0d after the reset", latency1));
+  net_close();
 
   // i_trst_n
   ist_prepare(16, 80);
@@ -754,6 +773,61 @@ task automatic test_seg_resets();
                        spec_pair_latency(1)));
   end
   seg_check_build("after TRST");
+  ist_finish_checks();
+endtask
+
+// PIN-BUS ENABLE SET DURING A TWO-LANE PLAY
+// The run ends with error 5, and from then on both pin pairs feed their
+// segments.
+task automatic test_seg_pinbus_preempt();
+  logic [BUS_WIDTH-1:0] played0[$];
+  logic [BUS_WIDTH-1:0] played1[$];
+  logic [BUS_WIDTH-1:0] pins0[$];
+  logic [BUS_WIDTH-1:0] pins1[$];
+  int play_command;
+  bit done;
+
+  ist_prepare(24, 80);
+  net_deselect_all();
+  seg_geometry(4, 2, 5);
+  seg_ist_setup(1'b1);
+  idle_words(3000, played0);
+  idle_words(3000, played1);
+  play_command = ist_put_play_both(played0, played1);
+  void'(ist_put_end());
+  ist_load(32'h00A0_0000, 32'h00A1_0000);
+  bus_returned.delete();
+  bus1_returned.delete();
+  ist_start();
+  wait (bus1_returned.size() >= 100);
+  pinbus_set(1'b1);
+  ist_wait(IST_WAIT_LIMIT, done);
+  ist_check_end(5, play_command, 0);
+  if (!returned_prefix(played0)) tb_error("pin pair 0 returned more than the start of lane 0");
+  foreach (bus1_returned[i]) begin
+    if (i >= played1.size() || bus1_returned[i].data !== played1[i]) begin
+      tb_error($sformatf("pin pair 1 word %0d is %h, not lane 1's", i, bus1_returned[i].data));
+      break;
+    end
+  end
+  if (bus1_returned.size() == played1.size()) tb_error("the whole PLAY came out");
+  wait_cycles(60);
+
+  idle_words(30, pins0);
+  idle_words(24, pins1);
+  seg_clear_streams();
+  foreach (pins0[i]) bus_stream.push_back({1'b1, 1'b1, pins0[i]});
+  foreach (pins1[i]) bus1_stream.push_back({1'b1, 1'b1, pins1[i]});
+  bus_check  = 1'b1;
+  node_check = 1'b1;
+  stream_launch();
+  stream_finish();
+  if (bus_returned.size() != pins0.size() || bus1_returned.size() != pins1.size()) begin
+    tb_error($sformatf("%0d and %0d pin words returned, %0d and %0d driven", bus_returned.size(),
+                       bus1_returned.size(), pins0.size(), pins1.size()));
+  end
+  pinbus_set(1'b0);
+  tap_ir(IR_BYPASS);
   ist_finish_checks();
 endtask
 
@@ -869,6 +943,7 @@ task automatic run_seg_test(input string name, output bit found);
     "seg_split_pins": test_seg_split_pins();
     "seg_split_ist": test_seg_split_ist();
     "seg_resets": test_seg_resets();
+    "seg_pinbus_preempt": test_seg_pinbus_preempt();
     "seg_fbm_upload": test_seg_fbm_upload();
     default: found = 1'b0;
   endcase
