@@ -102,6 +102,7 @@ module shk_axi_mem_model (
   int read_errors_sent = 0;
   int write_errors_sent = 0;
   int protocol_errors = 0;
+  int most_reads_open = 0;  // read bursts outstanding at once, the new one included
   longint last_read_cycle = -1;
   longint last_write_cycle = -1;
 
@@ -168,6 +169,7 @@ module shk_axi_mem_model (
     write_beats = 0;
     read_errors_sent = 0;
     write_errors_sent = 0;
+    most_reads_open = 0;
     read_base = '0;
     read_limit = '0;
     write_base = '0;
@@ -314,6 +316,7 @@ module shk_axi_mem_model (
   function automatic void check_read_start(int open_reads);
     longint first;
     longint last;
+    if (open_reads + 1 > most_reads_open) most_reads_open = open_reads + 1;
     if (open_reads >= MAX_READS) begin
       protocol_error($sformatf("a read burst at %h with %0d outstanding", araddr, open_reads));
     end

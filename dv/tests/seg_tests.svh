@@ -350,6 +350,8 @@ task automatic test_seg_play_rate();
   span  = bus1_returned.size() > 0 ? bus1_returned[$].cycle - bus1_returned[0].cycle + 1 : 1;
   rate  = real'(bus1_returned.size()) / real'(span);
   $display("METRIC seg_play_rate=%0.4f lane0_gaps=%0d lane1_gaps=%0d", rate, gaps0, gaps1);
+  $display("%0d read bursts, at most %0d outstanding", u_axi_mem.read_log.size(),
+           u_axi_mem.most_reads_open);
   if (gaps0 != 0 || gaps1 != 0) begin
     tb_error($sformatf(
              "two-lane PLAY at read latency 16: %0d gap cycles on lane 0, %0d on lane 1", gaps0,
@@ -878,9 +880,13 @@ task automatic test_seg_fbm_upload();
   bus_stream.delete();
   stream_append_gaps(bus1_stream.size());
   pair0_check = 1'b0;
+  mem_start(0);
   stream_launch();
-  mem_run(0, 1'b0);
+  mem_drain(0);
+  mem_check_run(0, 1'b0);
   stream_finish();
+  $display("stream from cycle %0d, the last entry word in cycle %0d", run_start,
+           bus_returned.size() > 0 ? bus_returned[$].cycle : -1);
   pair0_check = 1'b1;
   seg_check_all_status();
 
