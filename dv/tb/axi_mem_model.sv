@@ -327,8 +327,8 @@ module shk_axi_mem_model (
     first = longint'(araddr);
     last  = first + 4 * (longint'(arlen) + 1) - 1;
     if (first / READ_BOUNDARY != last / READ_BOUNDARY) begin
-      protocol_error($sformatf("read at %h of %0d beats crosses %0d bytes", araddr, arlen + 1,
-                               READ_BOUNDARY));
+      protocol_error(
+          $sformatf("read at %h of %0d beats crosses %0d bytes", araddr, arlen + 1, READ_BOUNDARY));
     end
   endfunction
 

@@ -22,7 +22,7 @@ endtask
 // The model takes the new mode once the write is done. Every node must be idle
 // and the bus empty.
 function automatic void seg_model_mode(bit parallel);
-  seg_parallel = parallel;
+  seg_parallel   = parallel;
   seg_mode_cycle = bus_cycle;
   stream_set_segments(parallel, seg1_words, seg1_mask_words, seg1_slices);
   stream_forget();
@@ -39,8 +39,9 @@ endtask
 // Slot 87 when it changes, then the nodes as node_apply writes them. The
 // status segments of the enabled nodes are left open.
 task automatic seg_apply(bit parallel);
-  if (BUS_SEGMENTS == 2 &&
-      (seg_parallel != parallel || bus_config_value(parallel) !== net_config[BUS_CONFIG_SLOT])) begin
+  if (BUS_SEGMENTS == 2 && (seg_parallel != parallel || bus_config_value(
+          parallel
+      ) !== net_config[BUS_CONFIG_SLOT])) begin
     seg_set_mode(parallel);
   end
   node_apply();
@@ -90,16 +91,28 @@ endtask
 task automatic seg_check_build(string when);
   logic [31:0] word;
   reg_read("BUILD", word);
-  if (reg_get(word, "BUILD.segments") != (BUS_SEGMENTS == 2) ||
-      reg_get(word, "BUILD.latency") != spec_pair_latency(0) ||
-      reg_get(word, "BUILD.latency1") != spec_pair_latency(1)) begin
+  if (reg_get(
+          word, "BUILD.segments"
+      ) != (BUS_SEGMENTS == 2) || reg_get(
+          word, "BUILD.latency"
+      ) != spec_pair_latency(
+          0
+      ) || reg_get(
+          word, "BUILD.latency1"
+      ) != spec_pair_latency(
+          1
+      )) begin
     tb_error($sformatf(
              "%s: BUILD %h, expected segments %0d latency %0d latency1 %0d",
              when,
              word,
              BUS_SEGMENTS == 2,
-             spec_pair_latency(0),
-             spec_pair_latency(1)
+             spec_pair_latency(
+                 0
+             ),
+             spec_pair_latency(
+                 1
+             )
              ));
   end
 endtask
@@ -125,7 +138,7 @@ endfunction
 // Both lanes: payload word k carries word k of each lane. The shorter lane is
 // padded with words that an idle node ignores.
 function automatic int ist_put_play_both(ref logic [BUS_WIDTH-1:0] words0[$],
-                                        ref logic [BUS_WIDTH-1:0] words1[$]);
+                                         ref logic [BUS_WIDTH-1:0] words1[$]);
   int header;
   logic [BUS_WIDTH-1:0] pad[$];
   while (words0.size() < words1.size()) begin
@@ -150,7 +163,8 @@ endfunction
 // Gaps between the returned words of one pin pair
 function automatic int seg_gaps(bus_word_t returned[$]);
   int gaps = 0;
-  for (int i = 1; i < returned.size(); i++) gaps += int'(returned[i].cycle - returned[i-1].cycle - 1);
+  for (int i = 1; i < returned.size(); i++)
+  gaps += int'(returned[i].cycle - returned[i-1].cycle - 1);
   return gaps;
 endfunction
 
@@ -186,7 +200,8 @@ task automatic seg_ist_check(input logic [BUS_WIDTH-1:0] played0[$],
     latency = stream_latency_of(pair);
     if (returned.size() != played.size()) begin
       tb_error($sformatf(
-               "pin pair %0d: %0d words returned, %0d played", pair, returned.size(), played.size()));
+               "pin pair %0d: %0d words returned, %0d played", pair, returned.size(), played.size()
+               ));
     end
     if (returned.size() == 0) continue;
     first = returned[0].cycle - latency;

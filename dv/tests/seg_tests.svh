@@ -23,7 +23,8 @@ endtask
 
 function automatic void seg_print_layout();
   net_print_layout();
-  if (seg_parallel) $display("segment 1: W %0d Wm %0d P %0d", seg1_words, seg1_mask_words, seg1_slices);
+  if (seg_parallel)
+    $display("segment 1: W %0d Wm %0d P %0d", seg1_words, seg1_mask_words, seg1_slices);
 endfunction
 
 // A few flipped expected bits on the compare-on nodes of the current segment
@@ -31,11 +32,12 @@ function automatic void seg_flip_some(int count);
   int nodes[$];
   int n;
   for (int k = 0; k < NUM_NODES; k++)
-    if (node_cfg[k].enable && node_cfg[k].compare && node_in_build(k)) nodes.push_back(k);
+  if (node_cfg[k].enable && node_cfg[k].compare && node_in_build(k)) nodes.push_back(k);
   if (nodes.size() == 0 || slice_word.size() == 0) return;
   repeat (count) begin
-    n = nodes[$urandom_range(nodes.size() - 1)];
-    flip_expected(n, $urandom_range(slice_word.size() - 1), $urandom_range(node_cfg[n].channels - 1));
+    n = nodes[$urandom_range(nodes.size()-1)];
+    flip_expected(n, $urandom_range(slice_word.size() - 1), $urandom_range(node_cfg[n].channels - 1
+                  ));
   end
 endfunction
 
@@ -170,8 +172,11 @@ task automatic test_seg_mode_change();
       stream_launch();
       stream_finish();
       if (bus_returned.size() != 0 || bus1_returned.size() != 0) begin
-        tb_error($sformatf("%0d and %0d words returned from pins that the block must ignore",
-                           bus_returned.size(), bus1_returned.size()));
+        tb_error($sformatf(
+                 "%0d and %0d words returned from pins that the block must ignore",
+                 bus_returned.size(),
+                 bus1_returned.size()
+                 ));
       end
     end
     pinbus_set(1'b1);
@@ -184,7 +189,9 @@ task automatic test_seg_mode_change();
                round,
                measured,
                latency0,
-               spec_pair_latency(0)
+               spec_pair_latency(
+                   0
+               )
                ));
     end
     if (parallel) begin
@@ -194,7 +201,9 @@ task automatic test_seg_mode_change();
                  "pin pair 1 latency %0d, reported %0d, expected %0d",
                  measured,
                  latency1,
-                 spec_pair_latency(1)
+                 spec_pair_latency(
+                     1
+                 )
                  ));
       end
     end else if (latency1 != 0) begin
@@ -237,11 +246,11 @@ task automatic test_seg_path();
   if (net_path_length() != NUM_SLOTS) tb_error($sformatf("closed path %0d", net_path_length()));
   for (int s = 0; s < NUM_SLOTS; s++) slots.push_back(s);
   net_open(slots);
-  $display("open path %0d bits, slot 87 at %0d, %0d bits", net_path_length(),
-           net_sib_position(BUS_CONFIG_SLOT), net_sib_open[BUS_CONFIG_SLOT] ? seg_width(BUS_CONFIG_SLOT) : 0);
+  $display("open path %0d bits, slot 87 at %0d, %0d bits", net_path_length(), net_sib_position(
+           BUS_CONFIG_SLOT), net_sib_open[BUS_CONFIG_SLOT] ? seg_width(BUS_CONFIG_SLOT) : 0);
   if (net_sib_open[BUS_CONFIG_SLOT] != (BUS_SEGMENTS == 2)) begin
-    tb_error($sformatf("slot 87 open %b with %0d segments", net_sib_open[BUS_CONFIG_SLOT],
-                       BUS_SEGMENTS));
+    tb_error($sformatf(
+             "slot 87 open %b with %0d segments", net_sib_open[BUS_CONFIG_SLOT], BUS_SEGMENTS));
   end
   net_close();
   seg_check_build("after reset");
@@ -353,9 +362,9 @@ task automatic test_seg_play_rate();
   $display("%0d read bursts, at most %0d outstanding", u_axi_mem.read_log.size(),
            u_axi_mem.most_reads_open);
   if (gaps0 != 0 || gaps1 != 0) begin
-    tb_error($sformatf(
-             "two-lane PLAY at read latency 16: %0d gap cycles on lane 0, %0d on lane 1", gaps0,
-             gaps1));
+    tb_error(
+        $sformatf(
+        "two-lane PLAY at read latency 16: %0d gap cycles on lane 0, %0d on lane 1", gaps0, gaps1));
   end
   ist_finish_checks();
 endtask
@@ -397,7 +406,7 @@ task automatic test_seg_play_mixed();
   // lane 1 alone, lane 0 alone, both, then the rest of each alone
   first1 = played1.size() / 4;
   first0 = played0.size() / 5;
-  both = (played1.size() - first1) * 2 / 3;
+  both   = (played1.size() - first1) * 2 / 3;
   if (played0.size() - first0 < both) both = played0.size() - first0;
   seg_nodes_enabled(nodes, status_slots);
   void'(ist_put_open(status_slots, 1'b0));
@@ -535,7 +544,9 @@ function automatic void seg_split_model_check(string what);
   logic [STATUS_BITS-1:0] status;
   foreach (seg_split_cores[i]) begin
     status = STATUS_BITS'(stream_status(seg_split_cores[i]));
-    if (status[1] || stream_shift_count(seg_split_cores[i]) != SEG_SPLIT_PATTERNS * SEG_SPLIT_P) begin
+    if (status[1] || stream_shift_count(
+            seg_split_cores[i]
+        ) != SEG_SPLIT_PATTERNS * SEG_SPLIT_P) begin
       tb_error($sformatf(
                "%s: model node %0d has overrun %b and %0d of %0d shifts",
                what,
@@ -564,8 +575,13 @@ function automatic void seg_split_figures(string source, int pair, bus_word_t re
   $display("METRIC split_%s_segment%0d_efficiency=%0.4f split_%s_segment%0d_overhead_words=%0.2f",
            source, pair, efficiency, source, pair, overhead);
   if (returned.size() != SEG_SPLIT_PATTERNS * (SEG_SPLIT_P * 6 + 7) + 1) begin
-    tb_error($sformatf("%s: pin pair %0d returned %0d words, expected %0d", source, pair,
-                       returned.size(), SEG_SPLIT_PATTERNS * (SEG_SPLIT_P * 6 + 7) + 1));
+    tb_error($sformatf(
+             "%s: pin pair %0d returned %0d words, expected %0d",
+             source,
+             pair,
+             returned.size(),
+             SEG_SPLIT_PATTERNS * (SEG_SPLIT_P * 6 + 7) + 1
+             ));
   end
   if (efficiency < 0.95)
     tb_error($sformatf("%s: segment %0d efficiency %0.4f below 0.95", source, pair, efficiency));
@@ -652,7 +668,8 @@ task automatic seg_split_ist_run(bit parallel, output longint cycles);
   ist_check_end(0, end_command, ist_recorded_words);
   seg_check_recorded_status(status_scan, nodes);
   seg_split_model_check(parallel ? "sequencer parallel" : "sequencer serial");
-  cycles = bus_returned.size() > 0 ? seg_set_cycles(bus_returned[0].cycle - stream_latency_of(0)) : 0;
+  cycles = bus_returned.size() > 0 ? seg_set_cycles(bus_returned[0].cycle - stream_latency_of(0)) :
+      0;
   ist_finish_checks();
 endtask
 
@@ -714,20 +731,23 @@ task automatic test_seg_resets();
   join
   $display("APB read done in cycle %0d, reset high from %0d", apb_done_cycle, rst_high_cycle);
   if (apb_done_cycle < rst_high_cycle) begin
-    tb_error($sformatf(
-             "the APB read completed in cycle %0d, in reset until %0d",
-             apb_done_cycle,
-             rst_high_cycle
-             ));
+    tb_error(
+        $sformatf(
+        "the APB read completed in cycle %0d, in reset until %0d", apb_done_cycle, rst_high_cycle));
   end
-  if (slverr !== 1'b0 || reg_get(word, "BUILD.latency1") != 0 ||
-      reg_get(word, "BUILD.latency") != spec_latency(0)) begin
+  if (slverr !== 1'b0 || reg_get(
+          word, "BUILD.latency1"
+      ) != 0 || reg_get(
+          word, "BUILD.latency"
+      ) != spec_latency(
+          0
+      )) begin
     tb_error($sformatf("BUILD %h in the first cycle after the reset", word));
   end
   wait_cycles(40);
   if (bus1_returned.size() > 0 && bus1_returned[$].cycle >= rst_high_cycle) begin
-    tb_error($sformatf("pin pair 1 returned a word in cycle %0d after the reset",
-                       bus1_returned[$].cycle));
+    tb_error($sformatf(
+             "pin pair 1 returned a word in cycle %0d after the reset", bus1_returned[$].cycle));
   end
   pair1_noise_percent = 0;
   u_axi_mem.ready_in_reset = 1'b0;
@@ -771,8 +791,9 @@ task automatic test_seg_resets();
   seg_check_recorded_status(status_scan, nodes);
   seg_read_latencies(latency0, latency1);
   if (latency1 != spec_pair_latency(1) || latency1 == 0) begin
-    tb_error($sformatf("slot 87 reports latency %0d after TRST, expected %0d", latency1,
-                       spec_pair_latency(1)));
+    tb_error($sformatf(
+             "slot 87 reports latency %0d after TRST, expected %0d", latency1, spec_pair_latency(1)
+             ));
   end
   seg_check_build("after TRST");
   ist_finish_checks();
@@ -825,8 +846,13 @@ task automatic test_seg_pinbus_preempt();
   stream_launch();
   stream_finish();
   if (bus_returned.size() != pins0.size() || bus1_returned.size() != pins1.size()) begin
-    tb_error($sformatf("%0d and %0d pin words returned, %0d and %0d driven", bus_returned.size(),
-                       bus1_returned.size(), pins0.size(), pins1.size()));
+    tb_error($sformatf(
+             "%0d and %0d pin words returned, %0d and %0d driven",
+             bus_returned.size(),
+             bus1_returned.size(),
+             pins0.size(),
+             pins1.size()
+             ));
   end
   pinbus_set(1'b0);
   tap_ir(IR_BYPASS);
@@ -897,8 +923,9 @@ task automatic test_seg_fbm_upload();
   entries = bus_returned.size() / 8;
   $display("%0d entries on pin pair 0, %0d failing reads", entries, expected.size());
   if (bus_returned.size() % 8 != 0 || entries != expected.size()) begin
-    tb_error($sformatf("%0d words on pin pair 0 for %0d failing reads", bus_returned.size(),
-                       expected.size()));
+    tb_error($sformatf(
+             "%0d words on pin pair 0 for %0d failing reads", bus_returned.size(), expected.size()
+             ));
   end
   for (int e = 0; e < entries; e++) begin
     for (int k = 0; k < 8; k++) begin
@@ -910,7 +937,7 @@ task automatic test_seg_fbm_upload();
       tb_error($sformatf("entry %0d is %h", e, entry));
       continue;
     end
-    lowest = -1;
+    lowest  = -1;
     highest = -1;
     for (int b = 0; b < 64; b++) begin
       if (entry[64+b]) begin
