@@ -45,8 +45,9 @@ module shk_axi_mem_model (
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [3:0] CACHE_EXPECTED = 4'b0010;
   localparam int MAX_BEATS = 16;
+  localparam int MAX_READ_BEATS = 8;
+  localparam int READ_BOUNDARY = 32;  // bytes that no read burst crosses
   localparam int MAX_READS = 4;
-  localparam int READ_BLOCK = 32;  // bytes; no read burst crosses a block
   localparam int ERROR_PRINTS = 20;
 
   typedef struct {
@@ -101,6 +102,7 @@ module shk_axi_mem_model (
   int read_errors_sent = 0;
   int write_errors_sent = 0;
   int protocol_errors = 0;
+  int most_reads_open = 0;  // read bursts outstanding at once, the new one included
   longint last_read_cycle = -1;
   longint last_write_cycle = -1;
 
@@ -167,6 +169,7 @@ module shk_axi_mem_model (
     write_beats = 0;
     read_errors_sent = 0;
     write_errors_sent = 0;
+    most_reads_open = 0;
     read_base = '0;
     read_limit = '0;
     write_base = '0;
@@ -308,17 +311,30 @@ module shk_axi_mem_model (
   end
 
   // READ CHANNELS
+  // A read burst counts as outstanding from the first cycle of its address to
+  // the cycle of its last beat, both included.
+  function automatic void check_read_start(int open_reads);
+    longint first;
+    longint last;
+    if (open_reads + 1 > most_reads_open) most_reads_open = open_reads + 1;
+    if (open_reads >= MAX_READS) begin
+      protocol_error($sformatf("a read burst at %h with %0d outstanding", araddr, open_reads));
+    end
+    if ($isunknown(araddr) || $isunknown(arlen)) return;
+    if (int'(arlen) >= MAX_READ_BEATS) begin
+      protocol_error($sformatf("read of %0d beats at %h", arlen + 1, araddr));
+    end
+    first = longint'(araddr);
+    last  = first + 4 * (longint'(arlen) + 1) - 1;
+    if (first / READ_BOUNDARY != last / READ_BOUNDARY) begin
+      protocol_error(
+          $sformatf("read at %h of %0d beats crosses %0d bytes", araddr, arlen + 1, READ_BOUNDARY));
+    end
+  endfunction
+
   function automatic void take_read_address();
     burst_t burst;
     check_address("read", arid, araddr, arlen, arsize, arburst, arcache, arprot);
-    if (!$isunknown(araddr) && !$isunknown(arlen)
-        && (araddr % READ_BLOCK) + 4 * (int'(arlen) + 1) > READ_BLOCK) begin
-      protocol_error($sformatf("a read burst at %h of %0d beats crosses %0d bytes", araddr,
-                               arlen + 1, READ_BLOCK));
-    end
-    if (reads.size() >= MAX_READS) begin
-      protocol_error($sformatf("a read burst at %h with %0d outstanding", araddr, reads.size()));
-    end
     burst.cycle = cycle;
     burst.due   = cycle + longint'($urandom_range(read_latency_max, read_latency_min));
     burst.addr  = araddr;
@@ -410,6 +426,7 @@ module shk_axi_mem_model (
       awready <= ready_in_reset;
       wready  <= ready_in_reset;
     end else begin
+      if (arvalid === 1'b1 && !ar_wait) check_read_start(reads.size());
       // read data
       if (rvalid && rready === 1'b1) begin
         read_beats++;

@@ -220,6 +220,7 @@ module shk_tb
   `include "ist_env.svh"
   `include "lbist_env.svh"
   `include "auth_env.svh"
+  `include "seg_env.svh"
 
   // TESTS
   `include "setup_tests.svh"
@@ -233,11 +234,12 @@ module shk_tb
   `include "auth_tests.svh"
   `include "fbm_smoke_tests.svh"
   `include "sched_bringup_tests.svh"
+  `include "seg_tests.svh"
 
   // TEST GROUPS IN INITIAL BLOCKS OF THEIR OWN
   // The second simulator builds each initial block as one function, and the main one
-  // is already its largest C++ file. The logic BIST and lock tests therefore run
-  // in blocks of their own, started by the main block.
+  // is already its largest C++ file. The logic BIST, lock and bus segment tests
+  // therefore run in blocks of their own, started by the main block.
   string group_test;
   bit lbist_go = 1'b0;
   bit lbist_found = 1'b0;
@@ -245,6 +247,9 @@ module shk_tb
   bit auth_go = 1'b0;
   bit auth_found = 1'b0;
   bit auth_done = 1'b0;
+  bit seg_go = 1'b0;
+  bit seg_found = 1'b0;
+  bit seg_done = 1'b0;
 
   initial begin : lbist_group
     wait (lbist_go);
@@ -256,6 +261,12 @@ module shk_tb
     wait (auth_go);
     run_auth_test(group_test, auth_found);
     auth_done = 1'b1;
+  end
+
+  initial begin : seg_group
+    wait (seg_go);
+    run_seg_test(group_test, seg_found);
+    seg_done = 1'b1;
   end
 
   initial begin : main
@@ -289,6 +300,11 @@ module shk_tb
       auth_go = 1'b1;
       wait (auth_done);
       found = auth_found;
+    end
+    if (!found) begin
+      seg_go = 1'b1;
+      wait (seg_done);
+      found = seg_found;
     end
     if (!found) tb_error($sformatf("unknown test '%s'", name));
 
