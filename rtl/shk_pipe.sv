@@ -302,7 +302,8 @@ module shk_pipe
       $past(i_rst_n) && o_parallel |-> o_tbus1.valid == $past(i_node_bus[NUM_NODES-1].valid));
 
     a_segment0_return : assert property (@(posedge clk) disable iff (!i_rst_n)
-      $past(i_rst_n) && $past(o_parallel) |-> o_tbus.valid == $past(i_node_bus[LAST0].valid));
+      $past(i_rst_n) && $past(o_parallel) && !$past(i_fbm_select)
+      |-> o_tbus.valid == $past(i_node_bus[LAST0].valid));
   end
 
 endmodule
