@@ -2597,10 +2597,13 @@ buffer that APB gives (see Diagnosis writer).
 Diagnosis writer
 ~~~~~~~~~~~~~~~~
 
-The writer takes an entry from the unit whenever it has no write of its own in
-flight, so at most one entry is in flight. It writes the entry when
-``FBM_CTRL.enable`` is 1, ``IST_CTRL.lock`` is 0 and ``FBM_WRITTEN`` is below
-``FBM_SIZE``. Otherwise it drops it at once. A written entry goes to
+The writer decides on the entry that the unit offers whenever it has no write
+of its own in flight, so at most one entry is in flight. It writes the entry
+when ``FBM_CTRL.enable`` is 1, ``IST_CTRL.lock`` is 0 and ``FBM_WRITTEN`` is
+below ``FBM_SIZE``, and otherwise drops it, taking it from the unit at once. A
+written entry stays offered by the unit during its burst, and the writer takes
+it in the cycle after the address and the last data beat have been accepted.
+It goes to
 ``FBM_BASE + 16 * FBM_WRITTEN`` as one burst of four beats (``len`` 3), with
 all strobes set, ID 0, ``size`` 2, ``burst`` INCR, ``cache`` ``4'b0010`` and
 ``prot`` ``3'b000``. The base is 16-byte aligned, so no burst crosses a 4 KB
@@ -2623,11 +2626,12 @@ its OKAY response arrives.
      - Dropped. ``FBM_DROPPED`` increments, ``error`` is set and enable
        clears, so every later entry is dropped.
 
-A write of ``FBM_CTRL`` with bit 0 set clears ``FBM_WRITTEN``,
-``FBM_DROPPED``, ``overflow`` and ``error``, so the next entry goes to the
-base. ``FBM_DROPPED`` saturates at 65,535. A size of 0 drops every entry with
-``overflow``. ``FBM_STATUS.busy`` is 1 from the cycle after the writer takes an
-entry that it writes until the cycle in which its response arrives.
+A write of ``FBM_CTRL`` with bit 0 set while ``FBM_STATUS.busy`` is 0 clears
+``FBM_WRITTEN``, ``FBM_DROPPED``, ``overflow`` and ``error``, so the next entry
+goes to the base. ``FBM_DROPPED`` saturates at 65,535. A size of 0 drops every
+entry with ``overflow``. ``FBM_STATUS.busy`` is 1 from the cycle after the
+writer decides to write an entry up to and including the cycle in which its
+response arrives.
 ``FBM_STATUS.empty`` is the unit's ``empty``. Every entry that the writer takes
 counts once, in ``FBM_WRITTEN`` or ``FBM_DROPPED``. Software writes
 ``FBM_BASE`` and ``FBM_SIZE`` only while enable and ``busy`` are 0.
@@ -3219,6 +3223,9 @@ Contention
        the engines are not affected.
    * - ``FBM_CTRL`` written with enable 0 while ``FBM_STATUS.busy`` is 1
      - The entry in flight completes and counts. Later entries are dropped.
+   * - ``FBM_CTRL`` written with bit 0 set while ``FBM_STATUS.busy`` is 1
+     - Enable is set. The counts and flags are not cleared, because the
+       address of the burst in flight depends on ``FBM_WRITTEN``.
    * - TAP preemption, end of a sequence or sequencer lock while the writer
        works
      - The writer goes on. With the lock set, entries taken from then on are
