@@ -238,12 +238,68 @@ task automatic test_fbm_pins(input int limit, input int target = 0);
   end
 endtask
 
+// The same runs with the entries written into a buffer that crosses a 4 KB boundary, with or
+// without backpressure on the write channels. The entries are read back from the AXI memory
+// model and compared memory by memory.
+localparam logic [11:0] FBM_CTRL_ADDR = 12'h050;
+localparam logic [11:0] FBM_BASE_ADDR = 12'h054;
+localparam logic [11:0] FBM_SIZE_ADDR = 12'h058;
+localparam logic [11:0] FBM_WRITTEN_ADDR = 12'h05C;
+localparam logic [11:0] FBM_DROPPED_ADDR = 12'h060;
+localparam logic [11:0] FBM_STATUS_ADDR = 12'h064;
+
+task automatic fbm_apb_expect(input logic [11:0] addr, input logic [31:0] expected,
+                              input string name);
+  logic [31:0] data;
+  logic slverr;
+  apb_read(addr, data, slverr);
+  if (slverr !== 1'b0 || data !== expected) begin
+    tb_error($sformatf("%s reads %h (pslverr %b), expected %h", name, data, slverr, expected));
+  end
+endtask
+
+task automatic test_fbm_writer(input bit backpressure);
+  localparam logic [31:0] BASE = 32'h0001_0F80;
+  logic slverr;
+  logic [31:0] data;
+  int total;
+  logic [127:0] expected[$];
+  logic [127:0] entry;
+  int memories[$] = '{0, 4, 8, 12, 16};
+
+  if (backpressure) u_axi_mem.set_random(8, 40);
+  apb_write(FBM_BASE_ADDR, BASE, slverr);
+  apb_write(FBM_SIZE_ADDR, 32'd1000, slverr);
+  apb_write(FBM_CTRL_ADDR, 32'd1, slverr);
+  test_fbm_pins(0, 1);
+
+  total = 0;
+  foreach (memories[i]) begin
+    expected.delete();
+    fbm_expect_march(memories[i], expected);
+    total += expected.size();
+  end
+  fbm_apb_expect(FBM_WRITTEN_ADDR, 32'(total), "FBM_WRITTEN");
+  fbm_apb_expect(FBM_DROPPED_ADDR, 32'd0, "FBM_DROPPED");
+  fbm_apb_expect(FBM_STATUS_ADDR, 32'b1000, "FBM_STATUS");
+
+  // The buffer read back as if it had come from the pins.
+  fbm_got.delete();
+  for (int i = 0; i < total; i++) begin
+    for (int k = 0; k < 4; k++) entry[32*k+:32] = u_axi_mem.read_word(BASE + 32'(16 * i + 4 * k));
+    fbm_got.push_back(entry);
+  end
+  fbm_check(memories, -1);
+endtask
+
 task automatic run_fbm_smoke_test(input string name, output bit found);
   found = 1'b1;
   case (name)
     "fbm_smoke_pins": test_fbm_pins(0);
     "fbm_smoke_limit": test_fbm_pins(5);
     "fbm_smoke_memory": test_fbm_pins(0, 1);
+    "fbm_smoke_writer": test_fbm_writer(1'b0);
+    "fbm_smoke_writer_busy": test_fbm_writer(1'b1);
     default: found = 1'b0;
   endcase
 endtask
