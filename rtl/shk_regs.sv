@@ -451,10 +451,12 @@ module shk_regs
         fbm_size_r <= i_apb_pwdata[FBM_COUNT_W-1:0];
       end
 
+      // An entry dropped in the cycle of a new buffer is counted in the new one, since the old
+      // counts are gone.
       if (fbm_new_buffer) begin
         fbm_written_r <= '0;
-        fbm_dropped_r <= '0;
-        fbm_overflow_r <= 1'b0;
+        fbm_dropped_r <= FBM_COUNT_W'(i_fbm_entry_dropped);
+        fbm_overflow_r <= i_fbm_overflow;
         fbm_error_r <= 1'b0;
       end else begin
         if (i_fbm_entry_written) begin
@@ -665,6 +667,9 @@ module shk_regs
 
   a_fbm_counted_once : assert property (@(posedge clk) disable iff (!i_rst_n)
     !(i_fbm_entry_written && i_fbm_entry_dropped));
+
+  a_fbm_new_buffer_idle : assert property (@(posedge clk) disable iff (!i_rst_n)
+    fbm_new_buffer |-> !i_fbm_entry_written && !i_fbm_error);
 
   a_fbm_written_stable : assert property (@(posedge clk) disable iff (!i_rst_n)
     i_fbm_busy && !i_fbm_entry_written |=> $stable(o_fbm_written));
