@@ -85,7 +85,8 @@ module lbist_check
   logic misr_due;
   logic [NUM_NODES-1:0] misr_wrong;
   int unsigned misr_core;  // first core whose MISR differs
-  logic granted_r;
+  logic granted_r;  // the run's first grant came in the cycle before
+  logic grant_seen_r;
   logic cancel_end_r;
   logic sched_request_prev_r;
   logic [SINCE_W-1:0] since_r;  // cycles since the accepted start, saturating
@@ -126,7 +127,8 @@ module lbist_check
   // SCHEDULER
   // The first load starts in the cycle after the grant, and a cancel before it ends the run.
   always_ff @(posedge clk) begin
-    granted_r <= i_rst_n && o_sched_request && i_sched_grant;
+    granted_r <= i_rst_n && o_sched_request && i_sched_grant && !grant_seen_r;
+    grant_seen_r <= i_rst_n && !accept && (grant_seen_r || (o_sched_request && i_sched_grant));
     cancel_end_r <= i_rst_n && i_sched_cancel && busy && !o_shift_en && loads_r == '0;
     sched_request_prev_r <= i_rst_n && o_sched_request;
     if (accept) begin
