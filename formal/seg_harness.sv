@@ -10,6 +10,8 @@ module seg_harness
   input bus_word_t i_ist_bus1,
   input bus_word_t [NUM_NODES-1:0] i_node_bus,
   input logic [NUM_NODES-1:0] i_node_enable,
+  input logic i_fbm_select,
+  input bus_word_t i_fbm_word,
   input scan_ctl_t i_scan_ctl,
   input logic i_cfg_sel,
   input logic i_cfg_si
@@ -49,6 +51,8 @@ module seg_harness
     .clk(clk),
     .i_rst_n(started_r),
     .i_pinbus_en(i_pinbus_en),
+    .i_fbm_select(i_fbm_select),
+    .i_fbm_word(i_fbm_word),
     .i_tbus(i_tbus),
     .i_ist_bus(i_ist_bus),
     .o_node_bus(node_bus),
@@ -75,6 +79,8 @@ module seg_harness
   bus_word_t source1_r;
   bus_word_t last0_r;
   bus_word_t last7_r;
+  bus_word_t fbm_word_r;
+  logic fbm_select_r;
   logic parallel_r;
 
   always_ff @(posedge clk) begin
@@ -82,6 +88,8 @@ module seg_harness
     source1_r <= i_pinbus_en ? i_tbus1 : i_ist_bus1;
     last0_r <= i_node_bus[LAST0];
     last7_r <= i_node_bus[NUM_NODES-1];
+    fbm_word_r <= i_fbm_word;
+    fbm_select_r <= i_fbm_select;
     parallel_r <= parallel;
   end
 
@@ -96,13 +104,16 @@ module seg_harness
       assert (!parallel || node_bus[FIRST1].valid == source1_r.valid);
       assert (!parallel || !node_bus[FIRST1].valid || node_bus[FIRST1].data == source1_r.data);
 
-      // Returns: pin pair 0 carries segment 0 in parallel mode, and pin pair 1 is idle in
-      // serial mode.
-      assert (!parallel_r || tbus.valid == last0_r.valid);
-      assert (!parallel_r || !tbus.valid || tbus.data == last0_r.data);
+      // Returns: pin pair 0 carries segment 0 in parallel mode, or the fail entries while
+      // they replace it, pin pair 1 carries segment 1 whatever pin pair 0 returns, and pin
+      // pair 1 is idle in serial mode.
+      assert (!parallel_r || fbm_select_r || tbus.valid == last0_r.valid);
+      assert (!parallel_r || fbm_select_r || !tbus.valid || tbus.data == last0_r.data);
+      assert (!fbm_select_r || tbus.valid == fbm_word_r.valid);
+      assert (!fbm_select_r || !tbus.valid || tbus.data == fbm_word_r.data);
       assert (!parallel || tbus1.valid == last7_r.valid);
       assert (!parallel || !tbus1.valid || tbus1.data == last7_r.data);
-      assert (parallel || parallel_r || tbus.valid == last7_r.valid);
+      assert (parallel || parallel_r || fbm_select_r || tbus.valid == last7_r.valid);
       assert (parallel || tbus1 == '0);
     end
   end
