@@ -8,6 +8,8 @@
 #define MARCH_GROUPS 8
 #define MARCH_ELEMENTS 16
 #define MARCH_MAX_FAULTS 64
+#define MARCH_ENTRY_WORDS 4
+#define MARCH_ENTRY_SYNC 0x5A3u
 
 /* Fault kinds, shared with the memory model */
 enum {
@@ -35,6 +37,11 @@ typedef struct {
   int32_t step;
 } march_access_t;
 
+/* Fail entry, as the 128-bit packing gives it in four 32-bit words */
+typedef struct {
+  uint32_t word[MARCH_ENTRY_WORDS];
+} march_entry_t;
+
 typedef struct {
   int row_bits;
   int col_bits;
@@ -54,6 +61,9 @@ typedef struct {
   march_access_t *accesses;
   int access_count;
   int access_capacity;
+  march_entry_t *entries;
+  int entry_count;
+  int entry_capacity;
 } march_memory_t;
 
 typedef struct {
@@ -189,6 +199,23 @@ static void add_access(march_memory_t *memory, int addr, int write, uint64_t wda
   access->step = step;
 }
 
+static void add_entry(march_memory_t *memory, int controller, int slot, int element,
+                      int operation, int row, int column, uint64_t difference) {
+  march_entry_t *entry;
+  if (memory->entry_count == memory->entry_capacity) {
+    memory->entry_capacity = memory->entry_capacity ? 2 * memory->entry_capacity : 256;
+    memory->entries =
+        realloc(memory->entries, sizeof(march_entry_t) * (size_t)memory->entry_capacity);
+  }
+  entry = &memory->entries[memory->entry_count++];
+  entry->word[0] = MARCH_ENTRY_SYNC | ((uint32_t)controller & 3u) << 12 |
+                   ((uint32_t)slot & 7u) << 14 | ((uint32_t)element & 15u) << 17 |
+                   ((uint32_t)operation & 7u) << 21 | ((uint32_t)row & 0xFFu) << 24;
+  entry->word[1] = ((uint32_t)row >> 8 & 7u) | ((uint32_t)column & 7u) << 3;
+  entry->word[2] = (uint32_t)difference;
+  entry->word[3] = (uint32_t)(difference >> 32);
+}
+
 static int valid_memory(int mem) { return mem >= 0 && mem < MARCH_MEMS; }
 
 static int valid_controller(int controller) {
@@ -201,6 +228,7 @@ void march_reset(void) {
     free(memories[m].cells);
     free(memories[m].records);
     free(memories[m].accesses);
+    free(memories[m].entries);
   }
   memset(memories, 0, sizeof(memories));
   memset(controllers, 0, sizeof(controllers));
@@ -361,6 +389,7 @@ int march_run(int controller) {
     march_memory_t *memory = &memories[controller * MARCH_SLOTS + s];
     memory->record_count = 0;
     memory->access_count = 0;
+    memory->entry_count = 0;
   }
 
   for (int g = 0; g < MARCH_GROUPS; g++) {
@@ -419,7 +448,10 @@ int march_run(int controller) {
             } else {
               uint64_t difference = word_read(memory, addr) ^ expected;
               add_access(memory, addr, 0, 0, step);
-              if (difference) add_record(memory, fault_record(slots[i], row, difference));
+              if (difference) {
+                add_record(memory, fault_record(slots[i], row, difference));
+                add_entry(memory, controller, slots[i], e, k, row, column, difference);
+              }
             }
           }
           step++;
@@ -468,4 +500,15 @@ int64_t march_access_wdata(int mem, int index) {
 int march_access_step(int mem, int index) {
   const march_access_t *access = access_at(mem, index);
   return access ? access->step : -1;
+}
+
+/* FAIL ENTRIES */
+int march_entry_count(int mem) { return valid_memory(mem) ? memories[mem].entry_count : 0; }
+
+/* Bits 32 * part + 31 to 32 * part of entry index of memory mem */
+int march_entry_word(int mem, int index, int part) {
+  if (!valid_memory(mem) || index < 0 || index >= memories[mem].entry_count || part < 0 ||
+      part >= MARCH_ENTRY_WORDS)
+    return 0;
+  return (int)memories[mem].entries[index].word[part];
 }
