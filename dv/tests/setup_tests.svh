@@ -262,7 +262,8 @@ task automatic setup_readback_test();
     end
   end
   net_open(slots);
-  setup_expect_length(NUM_SLOTS + 35 + 8 * 46 + 3 * (277 + 4 + 8 * 5) + (LBIST_EN ? 80 : 0),
+  setup_expect_length(NUM_SLOTS + 35 + 8 * 46 + 3 * (277 + 4 + 8 * 5) + (LBIST_EN ? 80 : 0) +
+                          (FBM_EN ? 20 : 0),
                       "every configuration open");
 
   // three rounds: random, its complement and random again
