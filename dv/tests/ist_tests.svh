@@ -772,6 +772,12 @@ function automatic void spec_registers(output spec_reg_t regs[$]);
       '{"LBIST_STATUS", 1, 'h044, 0},
       '{"AUTH_STATUS", 1, 'h048, 0},
       '{"AUTH_CTRL", 1, 'h04C, 0},
+      '{"FBM_CTRL", 1, 'h050, 0},
+      '{"FBM_BASE", 1, 'h054, 0},
+      '{"FBM_SIZE", 1, 'h058, 0},
+      '{"FBM_WRITTEN", 1, 'h05C, 0},
+      '{"FBM_DROPPED", 1, 'h060, 0},
+      '{"FBM_STATUS", 1, 'h064, 0},
       '{"REPAIR_STATUS", 24, 'h080, 4},
       '{"FAILLOG_HEAD", 3, 'h100, 8},
       '{"FAILLOG_POP", 3, 'h104, 8}
@@ -785,6 +791,8 @@ function automatic void spec_fields(output spec_field_t fields[$]);
       '{"BUILD.compare_en", 2, 1},
       '{"BUILD.lbist_en", 3, 1},
       '{"BUILD.auth_en", 4, 1},
+      '{"BUILD.fbm_en", 5, 1},
+      '{"BUILD.sched_en", 6, 1},
       '{"BUILD.latency", 8, 8},
       '{"IST_CTRL.start", 0, 1},
       '{"IST_CTRL.lock", 1, 1},
@@ -830,6 +838,15 @@ function automatic void spec_fields(output spec_field_t fields[$]);
       '{"AUTH_STATUS.failures", 2, 2},
       '{"AUTH_STATUS.ready", 4, 1},
       '{"AUTH_CTRL.relock", 0, 1},
+      '{"FBM_CTRL.enable", 0, 1},
+      '{"FBM_BASE.addr", 4, 28},
+      '{"FBM_SIZE.entries", 0, 16},
+      '{"FBM_WRITTEN.entries", 0, 16},
+      '{"FBM_DROPPED.entries", 0, 16},
+      '{"FBM_STATUS.overflow", 0, 1},
+      '{"FBM_STATUS.error", 1, 1},
+      '{"FBM_STATUS.busy", 2, 1},
+      '{"FBM_STATUS.empty", 3, 1},
       '{"REPAIR_STATUS.status", 0, 2},
       '{"REPAIR_STATUS.changed", 2, 1},
       '{"REPAIR_STATUS.unfused", 3, 1},
@@ -843,7 +860,7 @@ endfunction
 function automatic bit reg_read_only(string name);
   return name != "IST_CTRL" && name != "IST_PROG_ADDR" && name != "IST_RESULT_ADDR" &&
       name != "IRQ_STATUS" && name != "IRQ_ENABLE" && name != "FUSE_CMD" && name != "FAILLOG_POP" &&
-      name != "AUTH_CTRL";
+      name != "AUTH_CTRL" && name != "FBM_CTRL" && name != "FBM_BASE" && name != "FBM_SIZE";
 endfunction
 
 // The header against the specification's table
@@ -900,7 +917,7 @@ task automatic test_ist_regs();
       'h01C,
       'h02C,
       'h03C,
-      'h050,
+      'h070,
       'h07C,
       'h0E0,
       'h0FC,
@@ -925,7 +942,8 @@ task automatic test_ist_regs();
   // reset values after the fuse load of a blank fuse
   reg_expect("BUILD", reg_put("BUILD.ist_en", IST_EN) | reg_put("BUILD.bira_en", BIRA_EN) | reg_put(
              "BUILD.compare_en", COMPARE_EN) | reg_put("BUILD.lbist_en", LBIST_EN) | reg_put(
-             "BUILD.auth_en", AUTH_EN) | reg_put("BUILD.latency", spec_latency(0)));
+             "BUILD.auth_en", AUTH_EN) | reg_put("BUILD.fbm_en", FBM_EN) | reg_put(
+             "BUILD.sched_en", SCHED_EN) | reg_put("BUILD.latency", spec_latency(0)));
   reg_expect("IST_CTRL", 0);
   reg_expect("IST_STATUS", 0);
   reg_expect("IST_PROG_ADDR", 0);
@@ -940,6 +958,12 @@ task automatic test_ist_regs();
   reg_expect("LBIST_STATUS", 0);
   reg_expect("AUTH_STATUS", 0);
   reg_expect("AUTH_CTRL", 0);
+  reg_expect("FBM_CTRL", 0);
+  reg_expect("FBM_BASE", 0);
+  reg_expect("FBM_SIZE", 0);
+  reg_expect("FBM_WRITTEN", 0);
+  reg_expect("FBM_DROPPED", 0);
+  reg_expect("FBM_STATUS", reg_put("FBM_STATUS.empty", 1));
   for (int m = 0; m < MEMORIES; m++) reg_expect("REPAIR_STATUS", 3, m);
   for (int c = 0; c < CONTROLLERS; c++) begin
     reg_expect("FAILLOG_HEAD", 0, c);
@@ -971,7 +995,19 @@ task automatic test_ist_regs();
     random = $urandom();
     reg_write("IRQ_ENABLE", random);
     reg_expect("IRQ_ENABLE", random & 32'hF);
+    random = $urandom();
+    reg_write("FBM_BASE", random);
+    reg_expect("FBM_BASE", random & 32'hFFFF_FFF0);
+    random = $urandom();
+    reg_write("FBM_SIZE", random);
+    reg_expect("FBM_SIZE", random & 32'hFFFF);
   end
+  reg_write("FBM_CTRL", '1);
+  reg_expect("FBM_CTRL", reg_put("FBM_CTRL.enable", IST_EN));
+  reg_write("FBM_CTRL", 0);
+  reg_expect("FBM_CTRL", 0);
+  reg_write("FBM_BASE", 0);
+  reg_write("FBM_SIZE", 0);
   reg_write("IRQ_ENABLE", 0);
   reg_write("IST_PROG_ADDR", 0);
   reg_write("IST_RESULT_ADDR", 0);
