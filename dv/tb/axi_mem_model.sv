@@ -86,6 +86,8 @@ module shk_axi_mem_model (
   logic [31:0] read_limit = '0;
   logic [31:0] write_base = '0;
   logic [31:0] write_limit = '0;
+  logic [31:0] buffer_base = '0;  // a second write window, for the fail-entry buffer
+  logic [31:0] buffer_limit = '0;
 
   // STATE AND LOGS
   longint cycle = 0;
@@ -100,6 +102,7 @@ module shk_axi_mem_model (
   int read_errors_sent = 0;
   int write_errors_sent = 0;
   int protocol_errors = 0;
+  int buffer_bursts = 0;
   longint last_read_cycle = -1;
   longint last_write_cycle = -1;
 
@@ -170,6 +173,9 @@ module shk_axi_mem_model (
     read_limit = '0;
     write_base = '0;
     write_limit = '0;
+    buffer_base = '0;
+    buffer_limit = '0;
+    buffer_bursts = 0;
     b_hold_until = -1;
   endfunction
 
@@ -214,6 +220,20 @@ module shk_axi_mem_model (
   function automatic void set_write_window(logic [31:0] base, logic [31:0] limit);
     write_base  = base;
     write_limit = limit;
+  endfunction
+
+  function automatic void set_buffer_window(logic [31:0] base, logic [31:0] limit);
+    buffer_base  = base;
+    buffer_limit = limit;
+  endfunction
+
+  function automatic bit in_buffer(logic [31:0] addr, int len);
+    longint first;
+    longint last;
+    first = longint'(addr);
+    last  = first + 4 * (longint'(len) + 1);
+    return buffer_limit > buffer_base && first >= longint'(buffer_base) &&
+        last <= longint'(buffer_limit);
   endfunction
 
   function automatic int outstanding();
@@ -345,7 +365,14 @@ module shk_axi_mem_model (
     burst.len   = int'(awlen);
     burst.beat  = 0;
     burst.resp  = RESP_OKAY;
-    check_window("write", burst.addr, burst.len, write_base, write_limit);
+    if (in_buffer(burst.addr, burst.len)) begin
+      buffer_bursts++;
+    end else if (buffer_limit > buffer_base && write_limit <= write_base) begin
+      protocol_error($sformatf("write burst at %h outside the buffer %h to %h", burst.addr,
+                               buffer_base, buffer_limit));
+    end else begin
+      check_window("write", burst.addr, burst.len, write_base, write_limit);
+    end
     writes.push_back(burst);
     last_write_cycle = cycle;
   endfunction
