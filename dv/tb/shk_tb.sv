@@ -214,6 +214,7 @@ module shk_tb
   `include "ist_env.svh"
   `include "lbist_env.svh"
   `include "auth_env.svh"
+  `include "fbm_env.svh"
 
   // TESTS
   `include "setup_tests.svh"
@@ -225,11 +226,12 @@ module shk_tb
   `include "gate_tests.svh"
   `include "lbist_tests.svh"
   `include "auth_tests.svh"
+  `include "fbm_tests.svh"
 
   // TEST GROUPS IN INITIAL BLOCKS OF THEIR OWN
   // The second simulator builds each initial block as one function, and the main one
-  // is already its largest C++ file. The logic BIST and lock tests therefore run
-  // in blocks of their own, started by the main block.
+  // is already its largest C++ file. The logic BIST, lock and fail-bitmap tests
+  // therefore run in blocks of their own, started by the main block.
   string group_test;
   bit lbist_go = 1'b0;
   bit lbist_found = 1'b0;
@@ -237,6 +239,9 @@ module shk_tb
   bit auth_go = 1'b0;
   bit auth_found = 1'b0;
   bit auth_done = 1'b0;
+  bit fbm_go = 1'b0;
+  bit fbm_found = 1'b0;
+  bit fbm_done = 1'b0;
 
   initial begin : lbist_group
     wait (lbist_go);
@@ -248,6 +253,12 @@ module shk_tb
     wait (auth_go);
     run_auth_test(group_test, auth_found);
     auth_done = 1'b1;
+  end
+
+  initial begin : fbm_group
+    wait (fbm_go);
+    run_fbm_test(group_test, fbm_found);
+    fbm_done = 1'b1;
   end
 
   initial begin : main
@@ -279,6 +290,11 @@ module shk_tb
       auth_go = 1'b1;
       wait (auth_done);
       found = auth_found;
+    end
+    if (!found) begin
+      fbm_go = 1'b1;
+      wait (fbm_done);
+      found = fbm_found;
     end
     if (!found) tb_error($sformatf("unknown test '%s'", name));
 

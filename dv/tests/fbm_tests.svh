@@ -1,0 +1,681 @@
+// Fail-bitmap upload tests, with the entries checked against the March simulator.
+
+localparam int FBM_PINS = 0;
+localparam int FBM_MEMORY = 1;
+localparam int FBM_POLL_LIMIT = 20_000;
+
+// FAULTS
+// Every cell of a row stuck at value
+task automatic fbm_stuck_row(input int m, input int row, input int value);
+  for (int p = 0; p < mem_width(m) * (1 << mem_col_bits(m)); p++) mem_fault(m, FAULT_STUCK, row, p, value);
+endtask
+
+// A cell of I/O io at the last address, which fails the last read of March C-
+task automatic fbm_stuck_last(input int m, input int io);
+  int mux = 1 << mem_col_bits(m);
+  mem_fault(m, FAULT_STUCK, (1 << spec_row_bits(m)) - 1, io * mux + mux - 1, 1);
+endtask
+
+// Memory m's cells of I/O io stuck at 1 in rows 0 to count - 1, column 0
+task automatic fbm_stuck_cells(input int m, input int io, input int count);
+  for (int r = 0; r < count; r++) mem_fault(m, FAULT_STUCK, r, io * (1 << mem_col_bits(m)), 1);
+endtask
+
+// APB POLLING
+task automatic fbm_wait_written(input int count);
+  logic [31:0] word;
+  int polls = 0;
+  do begin
+    reg_read("FBM_WRITTEN", word);
+    polls++;
+  end while (reg_get(word, "FBM_WRITTEN.entries") < count && polls < FBM_POLL_LIMIT);
+  if (polls >= FBM_POLL_LIMIT) tb_error($sformatf("fewer than %0d entries written", count));
+endtask
+
+task automatic fbm_wait_pin_words(input int count);
+  int waited = 0;
+  while (fbm_pin_words.size() < count && waited < 200_000) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (fbm_pin_words.size() < count) tb_error($sformatf("fewer than %0d words on the pins", count));
+endtask
+
+// WRITES TO THE BUFFER
+function automatic void fbm_check_bursts(int expected);
+  if (u_axi_mem.buffer_bursts != expected) begin
+    tb_error($sformatf("%0d bursts into the buffer, expected %0d", u_axi_mem.buffer_bursts,
+                       expected));
+  end
+  foreach (u_axi_mem.write_log[i]) begin
+    if (u_axi_mem.in_buffer(u_axi_mem.write_log[i].addr, u_axi_mem.write_log[i].len) &&
+        (u_axi_mem.write_log[i].len != 3 || u_axi_mem.write_log[i].addr[3:0] != 4'h0)) begin
+      tb_error($sformatf("buffer burst at %h of %0d beats", u_axi_mem.write_log[i].addr,
+                         u_axi_mem.write_log[i].len + 1));
+    end
+  end
+endfunction
+
+// PINS
+// Stuck-at, transition and coupling faults, a stuck row and a stuck I/O, at
+// read latency 1 and 2, on all three controllers with controller 2 not
+// diagnosed. The fail logs are popped slowly through the TAP, so the FIFOs
+// fill while entries wait.
+task automatic test_fbm_pins_faults();
+  int total;
+  int diagnosed = 3'b011;
+  mem_init();
+  foreach (plan_enable[m]) plan_enable[m] = m inside {0, 1, 2, 4, 5, 9, 13, 16, 17};
+  plan_latency2[4]  = 1'b1;
+  plan_latency2[5]  = 1'b1;
+  plan_latency2[13] = 1'b1;
+
+  mem_fault(0, FAULT_STUCK, 3, 9, 1);
+  mem_fault(0, FAULT_STUCK, 10, 20, 0);
+  mem_fault(1, FAULT_NO_RISE, 2, 5, 0);
+  mem_fault(1, FAULT_NO_FALL, 7, 33, 0);
+  mem_fault(2, FAULT_COUPLE_RISE, 9, 12, 2, 4, 12);
+  mem_fault(2, FAULT_COUPLE_FALL, 1, 40, 1, 14, 7);
+  fbm_stuck_row(4, 5, 1);
+  mem_fault(5, FAULT_STUCK, 2, 10, 1);
+  mem_fault(5, FAULT_NO_FALL, 6, 33, 0);
+  mem_fault(9, FAULT_STUCK, 5, 3, 1);
+  mem_fault(9, FAULT_COUPLE_FALL, 2, 6, 0, 10, 3);
+  mem_fault(13, FAULT_IO, 0, 2, 0);
+  mem_fault(16, FAULT_STUCK, 2, 17, 1);
+  mem_fault(17, FAULT_NO_RISE, 4, 100, 0);
+  for (int c = 0; c < CONTROLLERS; c++) mem_configure(c);
+
+  fbm_configure(diagnosed, FBM_PINS, 0);
+  fbm_pins_begin();
+  for (int c = 0; c < CONTROLLERS; c++) mem_start(c);
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    mem_open('{ctrl_status_slot(c), fifo_status_slot(c)});
+    mem_drain(c);
+  end
+  fbm_pins_end(1'b1);
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    mem_check_run(c, 1'b0);
+    if (fifo_depth_seen[c] < FIFO_DEPTH) begin
+      tb_error($sformatf("FIFO %0d never filled (at most %0d records)", c, fifo_depth_seen[c]));
+    end
+  end
+  total = fbm_compare(diagnosed, 1'b1);
+  if (total == 0) tb_error("no entry checked");
+  fbm_expect_status(total, 0, "after the runs");
+endtask
+
+// Analysis with diagnosis gives the same repairs as without it.
+task automatic test_fbm_pins_bira();
+  int mask = 3'b101;
+  int total;
+  logic [37:0] solution[CONTROLLERS][SLOTS_PER_CONTROLLER];
+  logic [2:0] result[CONTROLLERS][SLOTS_PER_CONTROLLER];
+  bira_init();
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    if (!mask[c]) continue;
+    for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+      int m = SLOTS_PER_CONTROLLER * c + j;
+      plan_enable[m] = 1'b1;
+      plan_latency2[m] = spec_read_latency(m) == 2;
+      if (j != 3) bira_random_map(m);
+    end
+    repair_configure(c);
+  end
+
+  fbm_start_together(mask);
+  fbm_finish_together(mask);
+  solution = bira_solution;
+  result = bira_result;
+
+  fbm_configure(mask, FBM_PINS, 0);
+  fbm_pins_begin();
+  fbm_start_together(mask);
+  fbm_finish_together(mask);
+  fbm_pins_end(1'b1);
+  foreach (result[c, j]) begin
+    if (mask[c] && (bira_result[c][j] !== result[c][j] || bira_solution[c][j] !== solution[c][j])) begin
+      tb_error($sformatf("memory %0d: result %b %s with diagnosis, %b %s without",
+                         SLOTS_PER_CONTROLLER * c + j, bira_result[c][j],
+                         repair_text(bira_solution[c][j]), result[c][j],
+                         repair_text(solution[c][j])));
+    end
+  end
+  total = fbm_compare(mask, 1'b1);
+  if (total == 0) tb_error("no entry checked");
+  fbm_expect_status(total, 0, "after the runs");
+endtask
+
+// Three diagnosed controllers fail on every r0 read at once. The entries are
+// framed and matched, and the rate is measured against the plan's 8 cycles an
+// entry on the pins and 24 a controller with three uploading.
+task automatic test_fbm_pins_rate();
+  int memory[CONTROLLERS] = '{2, 10, 18};
+  longint quiet_first[CONTROLLERS];
+  longint quiet_last[CONTROLLERS];
+  longint quiet_gap[CONTROLLERS][$];
+  longint first;
+  longint last;
+  longint longest;
+  longint window_end;
+  longint window_start;
+  int total;
+  int words;
+
+  bira_init();
+  foreach (memory[c]) begin
+    plan_enable[memory[c]] = 1'b1;
+    repair_configure(c);
+  end
+  fbm_start_together(3'b111);
+  fbm_finish_together(3'b111);
+  foreach (memory[c]) begin
+    fbm_span(memory[c], quiet_first[c], quiet_last[c]);
+    pause_take_quiet(memory[c]);
+    quiet_gap[c] = pause_quiet_gap;
+  end
+
+  foreach (memory[c]) mem_fault(memory[c], FAULT_IO, 0, 3 + c, 1);
+  fbm_configure(3'b111, FBM_PINS, 0);
+  fbm_pins_begin();
+  fbm_start_together(3'b111);
+  fbm_finish_together(3'b111);
+  fbm_pins_end(1'b1);
+  total = fbm_compare(3'b111, 1'b1);
+  fbm_expect_status(total, 0, "after the runs");
+
+  // each controller's run time and longest hold
+  window_end = -1;
+  foreach (memory[c]) begin
+    int entries = fbm_got[memory[c]].size();
+    fbm_span(memory[c], first, last);
+    pause_quiet_gap = quiet_gap[c];
+    fbm_longest_pause(memory[c], longest);
+    $display("controller %0d: %0d entries, run of %0d cycles against %0d without failures, %0.1f cycles more an entry, longest hold %0d",
+             c, entries, last - first + 1, quiet_last[c] - quiet_first[c] + 1,
+             real'((last - first) - (quiet_last[c] - quiet_first[c])) / real'(entries), longest);
+    if ((last - first) - (quiet_last[c] - quiet_first[c]) > 3 * FBM_PIN_CYCLES * entries + 64) begin
+      tb_error($sformatf("controller %0d: run longer than 24 cycles an entry", c));
+    end
+    if (longest > FBM_HOLD_LIMIT) begin
+      tb_error($sformatf("memory %0d: a read waited %0d cycles for its entry register", memory[c],
+                         longest));
+    end
+    if (entries > 0 && (window_end < 0 || fbm_got_cycle[memory[c]][$] < window_end)) begin
+      window_end = fbm_got_cycle[memory[c]][$];
+    end
+  end
+
+  // the rate while all three upload
+  window_start = fbm_pin_words.size() > 0 ? fbm_pin_words[0].cycle : 0;
+  words = 0;
+  foreach (fbm_pin_words[i]) if (fbm_pin_words[i].cycle <= window_end) words++;
+  $display("pins: %0d words in %0d cycles while three controllers upload", words,
+           window_end - window_start + 1);
+  foreach (memory[c]) begin
+    int entries = 0;
+    real spacing;
+    for (int i = 0; i < fbm_got_cycle[memory[c]].size(); i++) begin
+      if (fbm_got_cycle[memory[c]][i] <= window_end) entries++;
+    end
+    spacing = real'(window_end - window_start + 1) / real'(entries);
+    $display("controller %0d: %0d entries in that time, one every %0.1f cycles (plan %0d)", c,
+             entries, spacing, 3 * FBM_PIN_CYCLES);
+    if (spacing > 3 * FBM_PIN_CYCLES + 1) begin
+      tb_error($sformatf("controller %0d uploads one entry every %0.1f cycles", c, spacing));
+    end
+  end
+endtask
+
+// MEMORY
+// More than 256 entries into a buffer that spans a 4 KB boundary. The AXI
+// model checks every burst against the boundary and the buffer.
+task automatic test_fbm_mem_boundary();
+  int total;
+  bira_init();
+  fbm_axi_prepare();
+  plan_enable[6] = 1'b1;
+  plan_latency2[6] = 1'b1;
+  plan_enable[20] = 1'b1;
+  mem_fault(6, FAULT_IO, 0, 4, 1);
+  fbm_stuck_cells(20, 9, 5);
+  repair_configure(0);
+  repair_configure(2);
+  fbm_writer(32'h0005_0F40, 420, 1'b1);
+  fbm_configure(3'b101, FBM_MEMORY, 0);
+  fbm_start_together(3'b101);
+  fbm_finish_together(3'b101);
+  total = fbm_model_total(3'b101);
+  if (total <= 256) tb_error($sformatf("only %0d entries planned", total));
+  fbm_expect_writer(total, 0, 1'b0, 1'b0, 1'b1, "after the runs");
+  fbm_read_buffer(fbm_base, total);
+  void'(fbm_compare(3'b101, 1'b1));
+  fbm_check_bursts(total);
+  fbm_expect_status(total, 0, "after the runs");
+  ist_finish_checks();
+endtask
+
+// A buffer that fills exactly, one that overflows, an error response, a
+// disabled writer and a size of 0. The March always ends.
+task automatic fbm_mem_case(input int size, input bit enable, input int error_at, input int written,
+                            input bit overflow, input string step);
+  int total = fbm_model_total(3'b010);
+  u_axi_mem.forget_words(32'h0006_0000, 4 * 64);
+  u_axi_mem.buffer_bursts = 0;
+  u_axi_mem.write_log.delete();
+  u_axi_mem.write_error.delete();
+  if (error_at >= 0) u_axi_mem.inject_write_error(32'h0006_0000 + 32'(16 * error_at), 2'b10);
+  fbm_writer(32'h0006_0000, size, enable);
+  fbm_configure(3'b010, FBM_MEMORY, 0);
+  fbm_start_together(3'b010);
+  fbm_finish_together(3'b010);
+  fbm_expect_writer(written, total - written, overflow, error_at >= 0, enable && error_at < 0, step);
+  fbm_clear_got();
+  fbm_read_buffer(fbm_base, written);
+  void'(fbm_compare(3'b010, written == total));
+  fbm_check_bursts(error_at >= 0 ? written + 1 : written);
+  fbm_expect_status(total, 0, step);
+endtask
+
+task automatic test_fbm_mem_limits();
+  int total;
+  bira_init();
+  fbm_axi_prepare();
+  plan_enable[9] = 1'b1;
+  plan_enable[11] = 1'b1;
+  fbm_stuck_cells(9, 2, 4);
+  fbm_stuck_cells(11, 5, 3);
+  repair_configure(1);
+  if (march_run(1) < 0) tb_error("March simulator refused controller 1's run");
+  total = fbm_model_total(3'b010);
+  $display("%0d entries a run", total);
+  fbm_mem_case(total, 1'b1, -1, total, 1'b0, "buffer filled exactly");
+  fbm_mem_case(total - 5, 1'b1, -1, total - 5, 1'b1, "buffer overflow");
+  fbm_mem_case(64, 1'b1, 7, 7, 1'b0, "error response to entry 7");
+  fbm_mem_case(64, 1'b0, -1, 0, 1'b0, "writer disabled");
+  fbm_mem_case(0, 1'b1, -1, 0, 1'b1, "size 0");
+  ist_finish_checks();
+endtask
+
+// The sequencer lock, or no writer in a build without the sequencer: every
+// entry is dropped and the March ends.
+task automatic test_fbm_mem_lock();
+  int total;
+  logic [31:0] word;
+  bira_init();
+  fbm_axi_prepare();
+  plan_enable[17] = 1'b1;
+  fbm_stuck_cells(17, 20, 3);
+  repair_configure(2);
+  fbm_writer(32'h0007_0000, 64, 1'b1);
+  if (IST_EN) reg_write("IST_CTRL", reg_put("IST_CTRL.lock", 1));
+  fbm_configure(3'b100, FBM_MEMORY, 0);
+  fbm_start_together(3'b100);
+  fbm_finish_together(3'b100);
+  total = fbm_model_total(3'b100);
+  fbm_expect_writer(0, total, 1'b0, 1'b0, IST_EN, IST_EN ? "sequencer locked" : "no writer");
+  fbm_check_bursts(0);
+  fbm_expect_status(total, 0, "after the run");
+  if (!IST_EN) begin
+    reg_write("FBM_CTRL", reg_put("FBM_CTRL.enable", 1));
+    reg_read("FBM_DROPPED", word);
+    if (word != 0) tb_error($sformatf("FBM_DROPPED %h after a write of FBM_CTRL bit 0", word));
+  end
+  if (u_axi_mem.write_log.size() != 0) tb_error("AXI writes without a writer");
+  ist_finish_checks();
+endtask
+
+// A sequence starts the diagnosed March and ends by a WAIT_DONE timeout, then
+// another is preempted by the TAP. The writer goes on each time.
+task automatic fbm_mem_sequence(input bit preempt);
+  seg_array_t wvalues;
+  int wait_command;
+  int total;
+  bit done;
+  ist_program_reset();
+  void'(ist_put_open('{ctrl_status_slot(0)}, 1'b0));
+  wvalues = zero_values();
+  wvalues[ctrl_status_slot(0)] = 1024'(1) << CTRL_START;
+  void'(ist_put_access(wvalues, 1'b0));
+  repeat (3) void'(ist_put_access(zero_values(), 1'b1));
+  if (preempt) wait_command = ist_put_wait(1_000_000);
+  else wait_command = ist_put_wait_done(1, 300);
+  void'(ist_put_end());
+
+  u_axi_mem.forget_words(32'h0008_0000, 4 * 256);
+  u_axi_mem.buffer_bursts = 0;
+  reg_write("FBM_CTRL", reg_put("FBM_CTRL.enable", 1));
+  fbm_configure(3'b001, FBM_MEMORY, 0);
+  tap_ir(IR_BYPASS);
+  repair_sync();
+  fbm_predict(0);
+  ist_load(32'h0009_0000, 32'h000A_0000);
+  ist_start();
+  if (preempt) begin
+    fbm_wait_written(30);
+    tap_ir(IR_SETUP);
+    net_close();
+    ist_wait(IST_WAIT_LIMIT, done);
+    ist_check_end(5, wait_command, ist_recorded_words);
+  end else begin
+    ist_wait(IST_WAIT_LIMIT, done);
+    ist_check_end(4, wait_command, ist_recorded_words);
+  end
+  fbm_finish_together(3'b001);
+  total = fbm_model_total(3'b001);
+  fbm_expect_writer(total, 0, 1'b0, 1'b0, 1'b1, preempt ? "TAP preemption" : "WAIT_DONE timeout");
+  fbm_clear_got();
+  fbm_read_buffer(fbm_base, total);
+  void'(fbm_compare(3'b001, 1'b1));
+  fbm_check_bursts(total);
+  fbm_expect_status(total, 0, preempt ? "TAP preemption" : "WAIT_DONE timeout");
+endtask
+
+task automatic test_fbm_mem_preempt();
+  bira_init();
+  fbm_axi_prepare(16, 70);
+  plan_enable[2] = 1'b1;
+  mem_fault(2, FAULT_IO, 0, 6, 1);
+  repair_configure(0);
+  fbm_writer(32'h0008_0000, 256, 1'b1);
+  fbm_mem_sequence(1'b0);
+  fbm_mem_sequence(1'b1);
+  tap_ir(IR_BYPASS);
+  ist_finish_checks();
+endtask
+
+// KEY-ON PROGRAM
+// The writer is enabled, and a program starts two diagnosed controllers whose
+// last reads fail in several memories, waits for them and ends. Write
+// responses are slow, so the last entries are still in flight at the end of
+// the March. Every entry must be in the buffer when the run is done.
+task automatic test_fbm_keyon();
+  seg_array_t wvalues;
+  logic [31:0] word;
+  int end_command;
+  int total;
+  bit done;
+  int memories[$] = '{0, 2, 5, 16, 21};
+  bira_init();
+  fbm_axi_prepare(16, 70);
+  u_axi_mem.write_latency_max = 40;
+  foreach (memories[i]) begin
+    plan_enable[memories[i]] = 1'b1;
+    fbm_stuck_last(memories[i], i + 1);
+  end
+  mem_fault(2, FAULT_STUCK, 4, 13, 1);
+  repair_configure(0);
+  repair_configure(2);
+  fbm_writer(32'h000B_0000, 64, 1'b1);
+  fbm_configure(3'b101, FBM_MEMORY, 0);
+
+  tap_ir(IR_BYPASS);
+  ist_program_reset();
+  void'(ist_put_open('{ctrl_status_slot(0), ctrl_status_slot(2)}, 1'b0));
+  wvalues = zero_values();
+  wvalues[ctrl_status_slot(0)] = 1024'(1) << CTRL_START;
+  wvalues[ctrl_status_slot(2)] = 1024'(1) << CTRL_START;
+  void'(ist_put_access(wvalues, 1'b0));
+  void'(ist_put_wait_done(3'b101, 200_000));
+  end_command = ist_put_end();
+  repair_sync();
+  fbm_predict(0);
+  fbm_predict(2);
+  ist_load(32'h000C_0000, 32'h000D_0000);
+  ist_start();
+  ist_wait(IST_WAIT_LIMIT, done);
+
+  // software reads the buffer at once
+  total = fbm_model_total(3'b101);
+  reg_read("FBM_WRITTEN", word);
+  if (reg_get(word, "FBM_WRITTEN.entries") != total) begin
+    tb_error($sformatf("FBM_WRITTEN %0d when the program is done, %0d entries planned",
+                       reg_get(word, "FBM_WRITTEN.entries"), total));
+  end
+  fbm_read_buffer(fbm_base, total);
+  void'(fbm_compare(3'b101, 1'b1));
+  ist_check_end(0, end_command, 0);
+  fbm_finish_together(3'b101);
+  fbm_expect_writer(total, 0, 1'b0, 1'b0, 1'b1, "after the program");
+  ist_finish_checks();
+endtask
+
+// LIMIT
+// Controllers 1 and 2 start together and fail on every r0 read in the same
+// cycles, so the limit is reached in the cycle of a take. Then the count runs
+// on into a second March, and limit 0 gives every entry.
+task automatic fbm_limit_run(input int limit, input bit configure, input int expected[MEMORIES],
+                             input int uploaded, input int dropped, input string step);
+  longint cycle[2];
+  bit write;
+  logic [13:0] addr;
+  logic [63:0] wdata;
+  if (configure) fbm_configure(3'b110, FBM_PINS, limit);
+  fbm_pins_begin();
+  fbm_start_together(3'b110);
+  fbm_finish_together(3'b110);
+  fbm_pins_end(1'b1);
+  void'(fbm_compare(3'b110, limit == 0));
+  for (int m = 0; m < MEMORIES; m++) begin
+    if (expected[m] >= 0 && fbm_got[m].size() != expected[m]) begin
+      tb_error($sformatf("%s: memory %0d has %0d entries, expected %0d", step, m,
+                         fbm_got[m].size(), expected[m]));
+    end
+  end
+  fbm_expect_status(uploaded, dropped, step);
+
+  // the first r0 read of element 1 is access N of each memory
+  mem_model_access(8, 32, cycle[0], write, addr, wdata);
+  mem_model_access(16, 32, cycle[1], write, addr, wdata);
+  if (cycle[0] != cycle[1]) begin
+    tb_error($sformatf("%s: the first failing reads are in cycles %0d and %0d", step, cycle[0],
+                       cycle[1]));
+  end
+endtask
+
+task automatic test_fbm_limit();
+  int expected[MEMORIES];
+  int total;
+  bira_init();
+  plan_enable[8] = 1'b1;
+  plan_enable[16] = 1'b1;
+  mem_fault(8, FAULT_IO, 0, 0, 1);
+  mem_fault(16, FAULT_IO, 0, 0, 1);
+  repair_configure(1);
+  repair_configure(2);
+  if (march_run(1) < 0 || march_run(2) < 0) tb_error("March simulator refused a run");
+  total = fbm_model_total(3'b110);
+
+  foreach (expected[m]) expected[m] = 0;
+  expected[8] = 1;
+  fbm_limit_run(1, 1'b1, expected, 1, total - 1, "limit 1");
+  expected[16] = 1;
+  fbm_limit_run(2, 1'b1, expected, 2, total - 2, "limit 2");
+  expected[8]  = 0;
+  expected[16] = 0;
+  fbm_limit_run(2, 1'b0, expected, 2, 2 * total - 2, "limit 2, second March");
+  expected[8]  = march_entry_count(8);
+  expected[16] = march_entry_count(16);
+  fbm_limit_run(0, 1'b1, expected, total, 0, "limit 0");
+endtask
+
+// RESETS
+// i_trst_n in mid-upload changes nothing. i_rst_n cuts the entry off, and
+// the unit, the writer's registers and the pins are back at reset from the
+// first cycle after it.
+task automatic test_fbm_resets();
+  logic [31:0] word;
+  int words_before;
+  bira_init();
+  plan_enable[2] = 1'b1;
+  mem_fault(2, FAULT_IO, 0, 6, 1);
+  repair_configure(0);
+
+  // TRST
+  fbm_configure(3'b001, FBM_PINS, 0);
+  fbm_pins_begin();
+  fbm_start_together(3'b001);
+  fbm_wait_pin_words(8 * 10 + 3);
+  tap_trst(3);
+  tap_rise_next();
+  fbm_finish_together(3'b001);
+  fbm_pins_end(1'b1);
+  void'(fbm_compare(3'b001, 1'b1));
+  fbm_expect_status(fbm_model_total(3'b001), 0, "TRST in mid-upload");
+
+  // system reset on the pins
+  fbm_configure(3'b001, FBM_PINS, 0);
+  fbm_pins_begin();
+  fbm_start_together(3'b001);
+  fbm_wait_pin_words(8 * 12 + 5);
+  sys_reset(5);
+  reg_expect("FBM_STATUS", reg_put("FBM_STATUS.empty", 1));
+  words_before = fbm_pin_words.size();
+  wait_cycles(200);
+  if (fbm_pin_words.size() != words_before) begin
+    tb_error($sformatf("%0d words on the pins after the reset", fbm_pin_words.size() - words_before));
+  end
+  fbm_pins_end(1'b0);
+  void'(fbm_compare(3'b001, 1'b0));
+  fbm_expect_status(0, 0, "after the reset");
+  bus_check = 1'b1;
+
+  // system reset while the writer works
+  bira_init();
+  fbm_axi_prepare();
+  plan_enable[2] = 1'b1;
+  mem_fault(2, FAULT_IO, 0, 6, 1);
+  repair_configure(0);
+  fbm_writer(32'h000E_0000, 256, 1'b1);
+  fbm_configure(3'b001, FBM_MEMORY, 0);
+  fbm_start_together(3'b001);
+  fbm_wait_written(12);
+  sys_reset(5);
+  reg_expect("FBM_WRITTEN", 0);
+  reg_expect("FBM_CTRL", 0);
+  reg_expect("FBM_BASE", 0);
+  reg_expect("FBM_SIZE", 0);
+  reg_expect("FBM_DROPPED", 0);
+  reg_expect("FBM_STATUS", reg_put("FBM_STATUS.empty", 1));
+  net_chain_locked = 1'b0;
+  mem_wait_ready();
+  fbm_expect_status(0, 0, "after the reset of the writer");
+  ist_finish_checks();
+endtask
+
+// PATH AND BUILDS
+// The closed path, then every slot open, which places every SIB and segment,
+// then the closed path again, each slot's position checked against the
+// specification's slot table.
+function automatic int fbm_spec_width(int slot);
+  if (slot == 0) return 35;
+  if (slot <= 16) return slot % 2 == 1 ? 46 : 37;
+  if (slot < 77) begin
+    case ((slot - 17) % 20)
+      0: return 277;
+      1: return 15;
+      2: return 4;
+      3: return 96;
+      default: return (slot - 17) % 2 == 0 ? 5 : 2;
+    endcase
+  end
+  case (slot)
+    77: return 1;
+    78: return 46;
+`ifdef DEFAULT_TABLE
+    79: return 832;
+`else
+    79: return 460;
+`endif
+    80: return LBIST_EN ? 80 : 0;
+    81: return LBIST_EN ? 29 : 0;
+    82: return LBIST_EN ? 256 : 0;
+    83: return FBM_EN ? 20 : 0;
+    84: return FBM_EN ? 33 : 0;
+    default: return 0;
+  endcase
+endfunction
+
+task automatic test_fbm_path();
+  int slots[$];
+  int position;
+  logic [31:0] word;
+  logic slverr;
+
+  mem_wait_ready();
+  net_close();
+  if (net_path_length() != NUM_SLOTS) tb_error($sformatf("closed path %0d", net_path_length()));
+  for (int s = 0; s < NUM_SLOTS; s++) slots.push_back(s);
+  net_open(slots);
+  position = 0;
+  for (int s = 0; s < NUM_SLOTS; s++) begin
+    if (net_sib_position(s) != position) begin
+      tb_error($sformatf("slot %0d at %0d, the slot table gives %0d", s, net_sib_position(s),
+                         position));
+    end
+    position += 1 + fbm_spec_width(s);
+  end
+  if (net_path_length() != position) begin
+    tb_error($sformatf("open path %0d bits, the slot table gives %0d", net_path_length(), position));
+  end
+  $display("open path %0d bits, slot 83 at %0d, 84 at %0d, 85 at %0d", net_path_length(),
+           net_sib_position(FBM_CONFIG_SLOT), net_sib_position(FBM_STATUS_SLOT),
+           net_sib_position(SCHED_CONFIG_SLOT));
+  net_close();
+  net_close();
+
+  apb_read(reg_addr("BUILD"), word, slverr);
+  if (word[6:0] !== {SCHED_EN, FBM_EN, AUTH_EN, LBIST_EN, COMPARE_EN, BIRA_EN, IST_EN} ||
+      slverr !== 1'b0) begin
+    tb_error($sformatf("BUILD %h", word));
+  end
+  reg_expect("FBM_STATUS", reg_put("FBM_STATUS.empty", 1));
+endtask
+
+// Without the unit its slots never open, failing reads give records only, the
+// pins carry the returned stream and the writer's registers see no entry.
+task automatic test_fbm_off();
+  int slots[$];
+  bira_init();
+  slots.push_back(FBM_CONFIG_SLOT);
+  slots.push_back(FBM_STATUS_SLOT);
+  mem_open(slots);
+  slots.delete();
+  mem_open(slots);
+  if (IST_EN) begin
+    fbm_axi_prepare();
+    fbm_writer(32'h000F_0000, 64, 1'b1);
+  end
+  plan_enable[9] = 1'b1;
+  plan_enable[13] = 1'b1;
+  plan_latency2[13] = 1'b1;
+  fbm_stuck_cells(9, 1, 3);
+  mem_fault(13, FAULT_IO, 0, 2, 0);
+  mem_configure(1);
+  mem_run(1, 1'b0);
+  reg_expect("BUILD", 0, 0, reg_put("BUILD.fbm_en", 1));
+  reg_expect("FBM_WRITTEN", 0);
+  reg_expect("FBM_DROPPED", 0);
+  reg_expect("FBM_STATUS", reg_put("FBM_STATUS.empty", 1));
+  if (u_axi_mem.write_log.size() != 0) tb_error("AXI writes without the unit");
+endtask
+
+// DISPATCH
+task automatic run_fbm_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "fbm_pins_faults": test_fbm_pins_faults();
+    "fbm_pins_bira": test_fbm_pins_bira();
+    "fbm_pins_rate": test_fbm_pins_rate();
+    "fbm_mem_boundary": test_fbm_mem_boundary();
+    "fbm_mem_limits": test_fbm_mem_limits();
+    "fbm_mem_lock": test_fbm_mem_lock();
+    "fbm_mem_preempt": test_fbm_mem_preempt();
+    "fbm_keyon": test_fbm_keyon();
+    "fbm_limit": test_fbm_limit();
+    "fbm_resets": test_fbm_resets();
+    "fbm_path": test_fbm_path();
+    "fbm_off": test_fbm_off();
+    default: found = 1'b0;
+  endcase
+endtask
