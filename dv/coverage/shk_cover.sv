@@ -41,6 +41,7 @@ module shk_top_cover
 
   localparam logic [APB_ADDR_W-1:0] IST_STATUS = 12'h008;
   localparam logic [APB_ADDR_W-1:0] IRQ_STATUS = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] FBM_STATUS = 12'h064;
 
   // TAP CONTROLLER OF IEEE 1149.1, FOLLOWED FROM THE PINS
   typedef enum logic [3:0] {
@@ -171,6 +172,16 @@ module shk_top_cover
   cover property (@(posedge clk) disable iff (!i_rst_n)
                   apb_done && i_apb_pwrite && i_apb_paddr == IRQ_STATUS && i_apb_pwdata[0] &&
                   i_axi_bvalid && o_axi_bready);
+
+  // DIAGNOSIS WRITER
+  logic fbm_status_read;
+
+  assign fbm_status_read = apb_done && !i_apb_pwrite && i_apb_paddr == FBM_STATUS;
+
+  cover_fbm_overflow :
+  cover property (@(posedge clk) disable iff (!i_rst_n) fbm_status_read && o_apb_prdata[0]);
+  cover_fbm_error :
+  cover property (@(posedge clk) disable iff (!i_rst_n) fbm_status_read && o_apb_prdata[1]);
 
   // CHANGE OF MASTER BY A RELOCK
   cover_chain_reload_relock :
