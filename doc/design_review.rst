@@ -368,3 +368,66 @@ a run that ends early always shows an overrun. The node's own assertions
 failed on a request held without an acknowledge while its configuration was
 shifted, which the specification allows, so they are off while its
 configuration SIB is open.
+
+Fail-bitmap upload, scheduler and bus segments
+----------------------------------------------
+
+The plan for the fail-bitmap upload, the scheduler and the bus segments was
+reviewed before their design. The fixes below are in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 32 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+   * - D1
+     - high
+     - With the memory target, entries could leave only while a sequence
+       ran. In an ``IST_EN`` = 0 build, with the sequencer lock set, after a
+       TAP preemption, a WAIT_DONE timeout or a write error, the first
+       failing read filled the entry register and the March held for ever.
+       The target could not be changed while the controller was busy, so
+       only ``i_rst_n`` recovered, and every engine result was lost.
+     - The diagnosis writer is enabled over APB and works whether a sequence
+       runs or not. When it is disabled, not built or locked, when the buffer
+       is full and after an error response, entries are counted as dropped
+       and never hold the March. Entries past the limit do not use the entry
+       register.
+     - ``fbm_mem_limits`` (writer disabled, write error, full buffer),
+       ``fbm_mem_lock`` (lock set, and the ``IST_EN`` = 0 build),
+       ``fbm_mem_preempt`` (TAP preemption and WAIT_DONE timeout),
+       ``fbm_limit``: the March ends and the counts are right. The proof
+       that no entry holds the March without bound.
+   * - D2
+     - high
+     - A key-on program waited for a diagnosed controller with WAIT_DONE and
+       ended while the controller's last entry was still in flight. The
+       run's count was short, and the entry landed at the start of the next
+       run's buffer.
+     - A diagnosed controller's ``busy`` falls only once its last entry has
+       left on the pins or has its write response.
+     - ``fbm_keyon`` (last reads failing in several memories, slow write
+       responses, the buffer read as soon as the program is done)
+   * - D3
+     - high
+     - Entries of 12 bytes at ``base + 12k`` put a 3-beat burst across every
+       4 KB boundary (entry 341 covers bytes 4092 to 4103 of an aligned
+       buffer), which AXI4 forbids.
+     - Entries of 16 bytes, a 16-byte-aligned base, and the size counted in
+       entries.
+     - ``fbm_mem_boundary`` (more than 256 entries into a buffer across a
+       4 KB boundary, every burst checked by the AXI model)
+   * - D4
+     - medium
+     - A 90-bit entry in six pin words left six bits for the sync field, and
+       one serializer shared by three controllers gives each of them one
+       entry every 18 cycles, not every six.
+     - One 128-bit entry with a 12-bit sync field, eight words on the pins
+       and four beats in memory. The plan states eight cycles an entry, and
+       24 a controller with three uploading.
+     - ``fbm_pins_rate`` (three diagnosed controllers failing at once, every
+       entry framed and matched, the rate measured), ``fbm_pins_faults``

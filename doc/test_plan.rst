@@ -94,6 +94,21 @@ Tests
        ``auth_chain_reload`` (relock and TRST part-way through a chain scan),
        ``auth_resets``, ``auth_secrecy`` (one session under two keys),
        ``auth_build_off``, ``auth_gate``
+   * - Fail-bitmap upload
+     - ``fbm_pins_faults`` (stuck-at, transition and coupling faults, a stuck
+       row and a stuck I/O at read latency 1 and 2 on all three controllers,
+       one of them not diagnosed, with full FIFOs), ``fbm_pins_bira`` (the
+       same repairs with and without diagnosis), ``fbm_pins_rate`` (three
+       controllers uploading at once, run time and rate against the plan),
+       ``fbm_mem_boundary`` (more than 256 entries into a buffer across a 4 KB
+       boundary), ``fbm_mem_limits`` (a buffer filled exactly, overflow, an
+       error response, a disabled writer, size 0), ``fbm_mem_lock`` (the
+       sequencer lock, and the build without the sequencer),
+       ``fbm_mem_preempt`` (a WAIT_DONE timeout and a TAP preemption while
+       the writer works), ``fbm_keyon``, ``fbm_limit`` (the limit reached in
+       the cycle of a take, the count across Marches, limit 0),
+       ``fbm_resets``, ``fbm_path`` (the closed path and every slot in each
+       build), ``fbm_off``
    * - Reset from unknown state
      - ``gate_reset_x`` (every control output known after reset, also run
        on the netlist by ``make gate``)
@@ -371,3 +386,7 @@ reads them from ``IST_STATUS``.
        ``i_auth_nonce_valid`` already high
    * - ``cover_chain_reload_relock``
      - a relock closes the open chain SIB, so the fuse load restarts
+   * - ``cover_fbm_overflow``
+     - a read of ``FBM_STATUS`` shows ``overflow``
+   * - ``cover_fbm_error``
+     - a read of ``FBM_STATUS`` shows ``error``
