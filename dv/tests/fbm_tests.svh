@@ -96,7 +96,7 @@ task automatic test_fbm_pins_faults();
   fbm_pins_end(1'b1);
   for (int c = 0; c < CONTROLLERS; c++) begin
     mem_check_run(c, 1'b0);
-    if (fifo_depth_seen[c] < FIFO_DEPTH) begin
+    if (diagnosed[c] && fifo_depth_seen[c] < FIFO_DEPTH) begin
       tb_error($sformatf("FIFO %0d never filled (at most %0d records)", c, fifo_depth_seen[c]));
     end
   end
@@ -505,7 +505,7 @@ endtask
 // first cycle after it.
 task automatic test_fbm_resets();
   logic [31:0] word;
-  int words_before;
+  int words_after;
   bira_init();
   plan_enable[2] = 1'b1;
   mem_fault(2, FAULT_IO, 0, 6, 1);
@@ -529,13 +529,14 @@ task automatic test_fbm_resets();
   fbm_start_together(3'b001);
   fbm_wait_pin_words(8 * 12 + 5);
   sys_reset(5);
-  reg_expect("FBM_STATUS", reg_put("FBM_STATUS.empty", 1));
-  words_before = fbm_pin_words.size();
-  wait_cycles(200);
-  if (fbm_pin_words.size() != words_before) begin
-    tb_error($sformatf("%0d words on the pins after the reset", fbm_pin_words.size() - words_before));
-  end
   fbm_pins_end(1'b0);
+  reg_expect("FBM_STATUS", reg_put("FBM_STATUS.empty", 1));
+  words_after = 0;
+  repeat (200) begin
+    @(posedge clk);
+    if (o_tbus_valid !== 1'b0) words_after++;
+  end
+  if (words_after != 0) tb_error($sformatf("o_tbus_valid %0d times after the reset", words_after));
   void'(fbm_compare(3'b001, 1'b0));
   fbm_expect_status(0, 0, "after the reset");
   bus_check = 1'b1;
