@@ -63,8 +63,8 @@ endfunction
 // CAPTURED ENTRIES
 // Per memory, in arrival order. The cycle is that of an entry's last word on
 // the pins, or its index in the buffer.
-fbm_entry_t fbm_got[MEMORIES][$];
-longint fbm_got_cycle[MEMORIES][$];
+fbm_entry_t fbm_entries[MEMORIES][$];
+longint fbm_entry_cycle[MEMORIES][$];
 int fbm_errors = 0;
 
 function automatic void fbm_error(string msg);
@@ -75,8 +75,8 @@ endfunction
 
 function automatic void fbm_clear_got();
   for (int m = 0; m < MEMORIES; m++) begin
-    fbm_got[m].delete();
-    fbm_got_cycle[m].delete();
+    fbm_entries[m].delete();
+    fbm_entry_cycle[m].delete();
   end
 endfunction
 
@@ -87,8 +87,8 @@ function automatic void fbm_take(fbm_entry_t entry, longint cycle, string where)
     return;
   end
   m = fbm_entry_memory(entry);
-  fbm_got[m].push_back(entry);
-  fbm_got_cycle[m].push_back(cycle);
+  fbm_entries[m].push_back(entry);
+  fbm_entry_cycle[m].push_back(cycle);
 endfunction
 
 // PINS
@@ -177,26 +177,26 @@ function automatic int fbm_compare(int mask, bit exact);
     int expected = march_entry_count(m);
     int shown = 0;
     if (!mask[m/SLOTS_PER_CONTROLLER]) begin
-      if (fbm_got[m].size() != 0) begin
+      if (fbm_entries[m].size() != 0) begin
         fbm_error($sformatf("memory %0d: %0d entries, its controller is not diagnosed", m,
-                            fbm_got[m].size()));
+                            fbm_entries[m].size()));
       end
       continue;
     end
-    if ((exact && fbm_got[m].size() != expected) || fbm_got[m].size() > expected) begin
-      fbm_error($sformatf("memory %0d: %0d entries, the model gives %0d", m, fbm_got[m].size(),
+    if ((exact && fbm_entries[m].size() != expected) || fbm_entries[m].size() > expected) begin
+      fbm_error($sformatf("memory %0d: %0d entries, the model gives %0d", m, fbm_entries[m].size(),
                           expected));
     end
-    for (int i = 0; i < fbm_got[m].size() && i < expected && shown < 5; i++) begin
+    for (int i = 0; i < fbm_entries[m].size() && i < expected && shown < 5; i++) begin
       fbm_entry_t model = fbm_model_entry(m, i);
-      if (fbm_got[m][i] !== model) begin
+      if (fbm_entries[m][i] !== model) begin
         fbm_error($sformatf("memory %0d entry %0d is %s, expected %s", m, i,
-                            fbm_entry_text(fbm_got[m][i]), fbm_entry_text(model)));
+                            fbm_entry_text(fbm_entries[m][i]), fbm_entry_text(model)));
         shown++;
       end
     end
-    total += fbm_got[m].size();
-    if (expected > 0) $display("memory %0d: %0d entries, model %0d", m, fbm_got[m].size(), expected);
+    total += fbm_entries[m].size();
+    if (expected > 0) $display("memory %0d: %0d entries, model %0d", m, fbm_entries[m].size(), expected);
   end
   return total;
 endfunction
@@ -212,7 +212,7 @@ endfunction
 
 // Writes the configuration, which starts a diagnosis run, and checks that the
 // status segment then shows an empty unit with both counts 0.
-task automatic fbm_configure(input int diagnose, input bit target, input int limit);
+task automatic fbm_config_write(input int diagnose, input bit target, input int limit);
   int slots[$];
   int none[$];
   logic [1023:0] status;

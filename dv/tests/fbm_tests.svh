@@ -86,7 +86,7 @@ task automatic test_fbm_pins_faults();
   mem_fault(17, FAULT_NO_RISE, 4, 100, 0);
   for (int c = 0; c < CONTROLLERS; c++) mem_configure(c);
 
-  fbm_configure(diagnosed, FBM_PINS, 0);
+  fbm_config_write(diagnosed, FBM_PINS, 0);
   fbm_pins_begin();
   for (int c = 0; c < CONTROLLERS; c++) mem_start(c);
   for (int c = 0; c < CONTROLLERS; c++) begin
@@ -128,7 +128,7 @@ task automatic test_fbm_pins_bira();
   solution = bira_solution;
   result = bira_result;
 
-  fbm_configure(mask, FBM_PINS, 0);
+  fbm_config_write(mask, FBM_PINS, 0);
   fbm_pins_begin();
   fbm_start_together(mask);
   fbm_finish_together(mask);
@@ -176,7 +176,7 @@ task automatic test_fbm_pins_rate();
   end
 
   foreach (memory[c]) mem_fault(memory[c], FAULT_IO, 0, 3 + c, 1);
-  fbm_configure(3'b111, FBM_PINS, 0);
+  fbm_config_write(3'b111, FBM_PINS, 0);
   fbm_pins_begin();
   fbm_start_together(3'b111);
   fbm_finish_together(3'b111);
@@ -187,7 +187,7 @@ task automatic test_fbm_pins_rate();
   // each controller's run time and longest hold
   window_end = -1;
   foreach (memory[c]) begin
-    int entries = fbm_got[memory[c]].size();
+    int entries = fbm_entries[memory[c]].size();
     fbm_span(memory[c], first, last);
     pause_quiet_gap = quiet_gap[c];
     fbm_longest_pause(memory[c], longest);
@@ -201,8 +201,8 @@ task automatic test_fbm_pins_rate();
       tb_error($sformatf("memory %0d: a read waited %0d cycles for its entry register", memory[c],
                          longest));
     end
-    if (entries > 0 && (window_end < 0 || fbm_got_cycle[memory[c]][$] < window_end)) begin
-      window_end = fbm_got_cycle[memory[c]][$];
+    if (entries > 0 && (window_end < 0 || fbm_entry_cycle[memory[c]][$] < window_end)) begin
+      window_end = fbm_entry_cycle[memory[c]][$];
     end
   end
 
@@ -215,8 +215,8 @@ task automatic test_fbm_pins_rate();
   foreach (memory[c]) begin
     int entries = 0;
     real spacing;
-    for (int i = 0; i < fbm_got_cycle[memory[c]].size(); i++) begin
-      if (fbm_got_cycle[memory[c]][i] <= window_end) entries++;
+    for (int i = 0; i < fbm_entry_cycle[memory[c]].size(); i++) begin
+      if (fbm_entry_cycle[memory[c]][i] <= window_end) entries++;
     end
     spacing = real'(window_end - window_start + 1) / real'(entries);
     $display("controller %0d: %0d entries in that time, one every %0.1f cycles (plan %0d)", c,
@@ -242,7 +242,7 @@ task automatic test_fbm_mem_boundary();
   repair_configure(0);
   repair_configure(2);
   fbm_writer(32'h0005_0F40, 420, 1'b1);
-  fbm_configure(3'b101, FBM_MEMORY, 0);
+  fbm_config_write(3'b101, FBM_MEMORY, 0);
   fbm_start_together(3'b101);
   fbm_finish_together(3'b101);
   total = fbm_model_total(3'b101);
@@ -266,7 +266,7 @@ task automatic fbm_mem_case(input int size, input bit enable, input int error_at
   u_axi_mem.write_error.delete();
   if (error_at >= 0) u_axi_mem.inject_write_error(32'h0006_0000 + 32'(16 * error_at), 2'b10);
   fbm_writer(32'h0006_0000, size, enable);
-  fbm_configure(3'b010, FBM_MEMORY, 0);
+  fbm_config_write(3'b010, FBM_MEMORY, 0);
   fbm_start_together(3'b010);
   fbm_finish_together(3'b010);
   fbm_expect_writer(written, total - written, overflow, error_at >= 0, enable && error_at < 0, step);
@@ -309,7 +309,7 @@ task automatic test_fbm_mem_lock();
   repair_configure(2);
   fbm_writer(32'h0007_0000, 64, 1'b1);
   if (IST_EN) reg_write("IST_CTRL", reg_put("IST_CTRL.lock", 1));
-  fbm_configure(3'b100, FBM_MEMORY, 0);
+  fbm_config_write(3'b100, FBM_MEMORY, 0);
   fbm_start_together(3'b100);
   fbm_finish_together(3'b100);
   total = fbm_model_total(3'b100);
@@ -345,7 +345,7 @@ task automatic fbm_mem_sequence(input bit preempt);
   u_axi_mem.forget_words(32'h0008_0000, 4 * 256);
   u_axi_mem.buffer_bursts = 0;
   reg_write("FBM_CTRL", reg_put("FBM_CTRL.enable", 1));
-  fbm_configure(3'b001, FBM_MEMORY, 0);
+  fbm_config_write(3'b001, FBM_MEMORY, 0);
   tap_ir(IR_BYPASS);
   repair_sync();
   fbm_predict(0);
@@ -407,7 +407,7 @@ task automatic test_fbm_keyon();
   repair_configure(0);
   repair_configure(2);
   fbm_writer(32'h000B_0000, 64, 1'b1);
-  fbm_configure(3'b101, FBM_MEMORY, 0);
+  fbm_config_write(3'b101, FBM_MEMORY, 0);
 
   tap_ir(IR_BYPASS);
   ist_program_reset();
@@ -450,16 +450,16 @@ task automatic fbm_limit_run(input int limit, input bit configure, input int exp
   bit write;
   logic [13:0] addr;
   logic [63:0] wdata;
-  if (configure) fbm_configure(3'b110, FBM_PINS, limit);
+  if (configure) fbm_config_write(3'b110, FBM_PINS, limit);
   fbm_pins_begin();
   fbm_start_together(3'b110);
   fbm_finish_together(3'b110);
   fbm_pins_end(1'b1);
   void'(fbm_compare(3'b110, limit == 0));
   for (int m = 0; m < MEMORIES; m++) begin
-    if (expected[m] >= 0 && fbm_got[m].size() != expected[m]) begin
+    if (expected[m] >= 0 && fbm_entries[m].size() != expected[m]) begin
       tb_error($sformatf("%s: memory %0d has %0d entries, expected %0d", step, m,
-                         fbm_got[m].size(), expected[m]));
+                         fbm_entries[m].size(), expected[m]));
     end
   end
   fbm_expect_status(uploaded, dropped, step);
@@ -512,7 +512,7 @@ task automatic test_fbm_resets();
   repair_configure(0);
 
   // TRST
-  fbm_configure(3'b001, FBM_PINS, 0);
+  fbm_config_write(3'b001, FBM_PINS, 0);
   fbm_pins_begin();
   fbm_start_together(3'b001);
   fbm_wait_pin_words(8 * 10 + 3);
@@ -524,7 +524,7 @@ task automatic test_fbm_resets();
   fbm_expect_status(fbm_model_total(3'b001), 0, "TRST in mid-upload");
 
   // system reset on the pins
-  fbm_configure(3'b001, FBM_PINS, 0);
+  fbm_config_write(3'b001, FBM_PINS, 0);
   fbm_pins_begin();
   fbm_start_together(3'b001);
   fbm_wait_pin_words(8 * 12 + 5);
@@ -548,7 +548,7 @@ task automatic test_fbm_resets();
   mem_fault(2, FAULT_IO, 0, 6, 1);
   repair_configure(0);
   fbm_writer(32'h000E_0000, 256, 1'b1);
-  fbm_configure(3'b001, FBM_MEMORY, 0);
+  fbm_config_write(3'b001, FBM_MEMORY, 0);
   fbm_start_together(3'b001);
   fbm_wait_written(12);
   sys_reset(5);
