@@ -396,6 +396,10 @@ task automatic test_fbm_keyon();
   int total;
   bit done;
   int memories[$] = '{0, 2, 5, 16, 21};
+  longint first;
+  longint last;
+  longint last_access = 0;
+  longint last_burst = 0;
   bira_init();
   fbm_axi_prepare(16, 70);
   u_axi_mem.write_latency_max = 40;
@@ -435,6 +439,19 @@ task automatic test_fbm_keyon();
   fbm_read_buffer(fbm_base, total);
   void'(fbm_compare(3'b101, 1'b1));
   ist_check_end(0, end_command, 0);
+
+  // the case needs an entry still in flight after the last macro access
+  foreach (memories[i]) begin
+    fbm_span(memories[i], first, last);
+    if (last > last_access) last_access = last;
+  end
+  foreach (u_axi_mem.write_log[i]) begin
+    if (u_axi_mem.in_buffer(u_axi_mem.write_log[i].addr, u_axi_mem.write_log[i].len)) begin
+      last_burst = u_axi_mem.write_log[i].cycle;
+    end
+  end
+  $display("last entry burst %0d cycles after the last macro access", last_burst - last_access);
+  if (last_burst <= last_access) tb_error("no entry was in flight at the end of the March");
   fbm_finish_together(3'b101);
   fbm_expect_writer(total, 0, 1'b0, 1'b0, 1'b1, "after the program");
   ist_finish_checks();
