@@ -493,6 +493,10 @@ endtask
 task automatic test_fbm_limit();
   int expected[MEMORIES];
   int total;
+  longint first;
+  longint last;
+  longint quiet[2];
+  longint span[2];
   bira_init();
   plan_enable[8] = 1'b1;
   plan_enable[16] = 1'b1;
@@ -503,6 +507,14 @@ task automatic test_fbm_limit();
   if (march_run(1) < 0 || march_run(2) < 0) tb_error("March simulator refused a run");
   total = fbm_model_total(3'b110);
 
+  // without diagnosis, for the run time of reads past the limit
+  fbm_start_together(3'b110);
+  fbm_finish_together(3'b110);
+  fbm_span(8, first, last);
+  quiet[0] = last - first;
+  fbm_span(16, first, last);
+  quiet[1] = last - first;
+
   foreach (expected[m]) expected[m] = 0;
   expected[8] = 1;
   fbm_limit_run(1, 1'b1, expected, 1, total - 1, "limit 1");
@@ -511,6 +523,14 @@ task automatic test_fbm_limit();
   expected[8]  = 0;
   expected[16] = 0;
   fbm_limit_run(2, 1'b0, expected, 2, 2 * total - 2, "limit 2, second March");
+  fbm_span(8, first, last);
+  span[0] = last - first;
+  fbm_span(16, first, last);
+  span[1] = last - first;
+  if (span[0] != quiet[0] || span[1] != quiet[1]) begin
+    tb_error($sformatf("runs past the limit took %0d and %0d cycles, %0d and %0d without diagnosis",
+                       span[0], span[1], quiet[0], quiet[1]));
+  end
   expected[8]  = march_entry_count(8);
   expected[16] = march_entry_count(16);
   fbm_limit_run(0, 1'b1, expected, total, 0, "limit 0");
