@@ -22,10 +22,16 @@ task automatic fbm_stuck_cells(input int m, input int io, input int count);
 endtask
 
 // APB POLLING
+bit fbm_busy_seen;
+
 task automatic fbm_wait_written(input int count);
   logic [31:0] word;
+  logic [31:0] status;
   int polls = 0;
+  fbm_busy_seen = 1'b0;
   do begin
+    reg_read("FBM_STATUS", status);
+    if (reg_get(status, "FBM_STATUS.busy") == 1) fbm_busy_seen = 1'b1;
     reg_read("FBM_WRITTEN", word);
     polls++;
   end while (reg_get(word, "FBM_WRITTEN.entries") < count && polls < FBM_POLL_LIMIT);
@@ -112,6 +118,23 @@ task automatic test_fbm_pins_bira();
   logic [37:0] solution[CONTROLLERS][SLOTS_PER_CONTROLLER];
   logic [2:0] result[CONTROLLERS][SLOTS_PER_CONTROLLER];
   bira_init();
+
+  // reads at later operations of their elements, back to back reads, and
+  // other backgrounds and address orders
+  plan_element[0][0] = element_value(1'b0, '{OP_W0});
+  plan_element[0][1] = element_value(1'b0, '{OP_R0, OP_W1, OP_R1});
+  plan_element[0][2] = element_value(1'b1, '{OP_R1, OP_W0, OP_W1, OP_R1, OP_W0, OP_R0});
+  plan_element[0][3] = element_value(1'b0, '{OP_R0});
+  plan_last[0] = 3;
+  plan_background[0] = 1;
+  plan_fast_row[0] = 1'b1;
+  plan_xor_mask[0] = $urandom_range(16383, 1);
+  plan_element[2][0] = element_value(1'b1, '{OP_W1});
+  plan_element[2][1] = element_value(1'b0, '{OP_R1, OP_R1, OP_W0, OP_R0});
+  plan_element[2][2] = element_value(1'b1, '{OP_W1, OP_R1});
+  plan_element[2][3] = element_value(1'b0, '{OP_R1, OP_W0, OP_R0, OP_R0});
+  plan_last[2] = 3;
+  plan_background[2] = 3;
   for (int c = 0; c < CONTROLLERS; c++) begin
     if (!mask[c]) continue;
     for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
@@ -227,6 +250,48 @@ task automatic test_fbm_pins_rate();
   end
 endtask
 
+// A pattern set runs through two nodes, one of them with compare off, while a
+// controller uploads. The nodes and cores follow the stream model, and only
+// entries reach the pins.
+task automatic test_fbm_pins_stream();
+  int nodes[$] = '{1, 4};
+  int status_slots[$];
+  int total;
+  bira_init();
+  plan_enable[2] = 1'b1;
+  mem_fault(2, FAULT_IO, 0, 6, 1);
+  repair_configure(0);
+  fbm_config_write(3'b001, FBM_PINS, 0);
+
+  net_random_cores(20);
+  net_random_layout(nodes, 8, 0);
+  node_cfg[nodes[1]].compare = 1'b0;
+  net_print_layout();
+  node_apply();
+  pinbus_set(1'b1);
+  stream_reset_words();
+  put_pattern_set(6, 50, 1'b1);
+  stream_spread(10);
+  stream_fill_expected();
+
+  fbm_pins_begin();
+  node_check = 1'b1;
+  fbm_start_together(3'b001);
+  stream_launch();
+  stream_finish();
+  foreach (nodes[i]) status_slots.push_back(2 + 2 * nodes[i]);
+  net_open(status_slots);
+  node_check_status();
+  pinbus_set(1'b0);
+  fbm_finish_together(3'b001);
+  fbm_pins_end(1'b1);
+  total = fbm_compare(3'b001, 1'b1);
+  fbm_expect_status(total, 0, "after the run");
+  if (fbm_entry_cycle[2].size() == 0 || fbm_entry_cycle[2][$] < run_start + bus_stream.size()) begin
+    tb_error("the upload ended before the pattern set");
+  end
+endtask
+
 // MEMORY
 // More than 256 entries into a buffer that spans a 4 KB boundary. The AXI
 // model checks every burst against the boundary and the buffer.
@@ -277,6 +342,34 @@ task automatic fbm_mem_case(input int size, input bit enable, input int error_at
   fbm_expect_status(total, 0, step);
 endtask
 
+// The writer disabled in mid-run: the entry in flight completes and counts,
+// and every later one is dropped.
+task automatic fbm_mem_disable(input int total);
+  logic [31:0] word;
+  int written;
+  u_axi_mem.forget_words(32'h0006_0000, 4 * 64);
+  u_axi_mem.write_log.delete();
+  u_axi_mem.write_error.delete();
+  u_axi_mem.buffer_bursts = 0;
+  u_axi_mem.write_latency_max = 30;
+  fbm_writer(32'h0006_0000, 64, 1'b1);
+  fbm_config_write(3'b010, FBM_MEMORY, 0);
+  fbm_start_together(3'b010);
+  fbm_wait_written(4);
+  reg_write("FBM_CTRL", 0);
+  fbm_finish_together(3'b010);
+  reg_read("FBM_WRITTEN", word);
+  written = int'(reg_get(word, "FBM_WRITTEN.entries"));
+  if (written < 4 || written >= total) tb_error($sformatf("%0d entries written", written));
+  fbm_expect_writer(written, total - written, 1'b0, 1'b0, 1'b0, "writer disabled in mid-run");
+  fbm_clear_got();
+  fbm_read_buffer(fbm_base, written);
+  void'(fbm_compare(3'b010, 1'b0));
+  fbm_check_bursts(written);
+  fbm_expect_status(total, 0, "writer disabled in mid-run");
+  u_axi_mem.write_latency_max = 6;
+endtask
+
 task automatic test_fbm_mem_limits();
   int total;
   bira_init();
@@ -294,6 +387,7 @@ task automatic test_fbm_mem_limits();
   fbm_mem_case(64, 1'b1, 7, 7, 1'b0, "error response to entry 7");
   fbm_mem_case(64, 1'b0, -1, 0, 1'b0, "writer disabled");
   fbm_mem_case(0, 1'b1, -1, 0, 1'b1, "size 0");
+  fbm_mem_disable(total);
   ist_finish_checks();
 endtask
 
@@ -325,50 +419,75 @@ task automatic test_fbm_mem_lock();
   ist_finish_checks();
 endtask
 
-// A sequence starts the diagnosed March and ends by a WAIT_DONE timeout, then
-// another is preempted by the TAP. The writer goes on each time.
-task automatic fbm_mem_sequence(input bit preempt);
+// A sequence starts the diagnosed March and ends while the writer works: by a
+// WAIT_DONE timeout, by a TAP preemption, or by an error response to its
+// first recorded word. The writer goes on each time.
+localparam int FBM_END_TIMEOUT = 0;
+localparam int FBM_END_PREEMPT = 1;
+localparam int FBM_END_WRITE_ERROR = 2;
+
+task automatic fbm_mem_sequence(input int ending);
   seg_array_t wvalues;
+  logic [31:0] word;
+  string step;
   int wait_command;
   int total;
   bit done;
+  step = ending == FBM_END_TIMEOUT ? "WAIT_DONE timeout" :
+      ending == FBM_END_PREEMPT ? "TAP preemption" : "result write error";
   ist_program_reset();
   void'(ist_put_open('{ctrl_status_slot(0)}, 1'b0));
   wvalues = zero_values();
   wvalues[ctrl_status_slot(0)] = 1024'(1) << CTRL_START;
   void'(ist_put_access(wvalues, 1'b0));
   repeat (3) void'(ist_put_access(zero_values(), 1'b1));
-  if (preempt) wait_command = ist_put_wait(1_000_000);
-  else wait_command = ist_put_wait_done(1, 300);
+  if (ending == FBM_END_PREEMPT) wait_command = ist_put_wait(1_000_000);
+  else if (ending == FBM_END_TIMEOUT) wait_command = ist_put_wait_done(1, 300);
+  else wait_command = ist_put_wait_done(1, 200_000);
   void'(ist_put_end());
 
   u_axi_mem.forget_words(32'h0008_0000, 4 * 256);
   u_axi_mem.buffer_bursts = 0;
+  u_axi_mem.write_error.delete();
   reg_write("FBM_CTRL", reg_put("FBM_CTRL.enable", 1));
   fbm_config_write(3'b001, FBM_MEMORY, 0);
   tap_ir(IR_BYPASS);
   repair_sync();
   fbm_predict(0);
   ist_load(32'h0009_0000, 32'h000A_0000);
+  if (ending == FBM_END_WRITE_ERROR) u_axi_mem.inject_write_error(32'h000A_0008, 2'b10);
   ist_start();
-  if (preempt) begin
-    fbm_wait_written(30);
-    tap_ir(IR_SETUP);
-    net_close();
-    ist_wait(IST_WAIT_LIMIT, done);
-    ist_check_end(5, wait_command, ist_recorded_words);
-  end else begin
-    ist_wait(IST_WAIT_LIMIT, done);
-    ist_check_end(4, wait_command, ist_recorded_words);
+  case (ending)
+    FBM_END_PREEMPT: begin
+      fbm_wait_written(30);
+      if (!fbm_busy_seen) tb_error("FBM_STATUS.busy never read as 1 while entries were written");
+      tap_ir(IR_SETUP);
+      net_close();
+      ist_wait(IST_WAIT_LIMIT, done);
+      ist_check_end(5, wait_command, ist_recorded_words);
+    end
+    FBM_END_TIMEOUT: begin
+      ist_wait(IST_WAIT_LIMIT, done);
+      ist_check_end(4, wait_command, ist_recorded_words);
+    end
+    default: begin
+      ist_wait(IST_WAIT_LIMIT, done);
+      reg_expect("IST_STATUS", reg_put("IST_STATUS.done", 1) | reg_put("IST_STATUS.error", 2));
+      reg_write("IRQ_STATUS", reg_put("IRQ_STATUS.ist_done", 1));
+    end
+  endcase
+  reg_read("BIST_STATUS", word, 0);
+  if (reg_get(word, "BIST_STATUS.busy") != 1) begin
+    tb_error($sformatf("%s: the March was over when the sequence ended", step));
   end
   fbm_finish_together(3'b001);
   total = fbm_model_total(3'b001);
-  fbm_expect_writer(total, 0, 1'b0, 1'b0, 1'b1, preempt ? "TAP preemption" : "WAIT_DONE timeout");
+  fbm_expect_writer(total, 0, 1'b0, 1'b0, 1'b1, step);
   fbm_clear_got();
   fbm_read_buffer(fbm_base, total);
   void'(fbm_compare(3'b001, 1'b1));
   fbm_check_bursts(total);
-  fbm_expect_status(total, 0, preempt ? "TAP preemption" : "WAIT_DONE timeout");
+  fbm_expect_status(total, 0, step);
 endtask
 
 task automatic test_fbm_mem_preempt();
@@ -378,8 +497,9 @@ task automatic test_fbm_mem_preempt();
   mem_fault(2, FAULT_IO, 0, 6, 1);
   repair_configure(0);
   fbm_writer(32'h0008_0000, 256, 1'b1);
-  fbm_mem_sequence(1'b0);
-  fbm_mem_sequence(1'b1);
+  fbm_mem_sequence(FBM_END_TIMEOUT);
+  fbm_mem_sequence(FBM_END_PREEMPT);
+  fbm_mem_sequence(FBM_END_WRITE_ERROR);
   tap_ir(IR_BYPASS);
   ist_finish_checks();
 endtask
@@ -542,6 +662,7 @@ endtask
 // first cycle after it.
 task automatic test_fbm_resets();
   logic [31:0] word;
+  logic [1023:0] status;
   int words_after;
   bira_init();
   plan_enable[2] = 1'b1;
@@ -555,6 +676,10 @@ task automatic test_fbm_resets();
   fbm_wait_pin_words(8 * 10 + 3);
   tap_trst(3);
   tap_rise_next();
+  fbm_read_status(status);
+  if (fbm_uploaded(status) < 10 || fbm_uploaded(status) >= fbm_model_total(3'b001)) begin
+    tb_error($sformatf("status right after TRST: uploaded %0d", fbm_uploaded(status)));
+  end
   fbm_finish_together(3'b001);
   fbm_pins_end(1'b1);
   void'(fbm_compare(3'b001, 1'b1));
@@ -705,6 +830,7 @@ task automatic run_fbm_test(input string name, output bit found);
     "fbm_pins_faults": test_fbm_pins_faults();
     "fbm_pins_bira": test_fbm_pins_bira();
     "fbm_pins_rate": test_fbm_pins_rate();
+    "fbm_pins_stream": test_fbm_pins_stream();
     "fbm_mem_boundary": test_fbm_mem_boundary();
     "fbm_mem_limits": test_fbm_mem_limits();
     "fbm_mem_lock": test_fbm_mem_lock();
