@@ -290,6 +290,97 @@ task automatic test_fbm_pins_stream();
   if (fbm_entry_cycle[2].size() == 0 || fbm_entry_cycle[2][$] < run_start + bus_stream.size()) begin
     tb_error("the upload ended before the pattern set");
   end
+
+  // without diagnosis the returned stream reaches the pins again
+  fbm_config_write(0, FBM_PINS, 0);
+  bus_check = 1'b1;
+  node_apply();
+  pinbus_set(1'b1);
+  stream_reset_words();
+  put_pattern_set(3, 50, 1'b1);
+  stream_spread(10);
+  stream_fill_expected();
+  stream_run();
+  pinbus_set(1'b0);
+endtask
+
+// RANDOM RUNS
+// Random collars, faults, algorithms, diagnosed controllers, target and
+// limit, with every controller started at once. Each memory's entries must be
+// the start of the model's, all of them without a limit, and the counts must
+// add up.
+task automatic fbm_random_algorithm(input int c);
+  int value = 0;
+  for (int e = 0; e < 8; e++) begin
+    int ops[$];
+    repeat ($urandom_range(6, 1)) begin
+      if ((e == 0 && ops.size() == 0) || $urandom_range(2) == 0) begin
+        value = $urandom_range(1);
+        ops.push_back(value ? OP_W1 : OP_W0);
+      end else begin
+        ops.push_back(value ? OP_R1 : OP_R0);
+      end
+    end
+    plan_element[c][e] = element_value(1'($urandom_range(1)), ops);
+  end
+  plan_last[c] = $urandom_range(7, 2);
+  plan_background[c] = $urandom_range(3);
+  plan_fast_row[c] = 1'($urandom_range(1));
+  plan_xor_mask[c] = $urandom_range(16383);
+endtask
+
+task automatic test_fbm_random();
+  for (int run = 0; run < 2; run++) begin
+    int diagnose = $urandom_range(7, 1);
+    bit target = IST_EN && $urandom_range(1);
+    int limit;
+    int total;
+    int got;
+    logic [1023:0] status;
+    // the engine keeps the results of slots that a run leaves out
+    if (run > 0) sys_reset(5);
+    bira_init();
+    if (target) fbm_axi_prepare();
+    for (int c = 0; c < CONTROLLERS; c++) begin
+      for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+        int m = SLOTS_PER_CONTROLLER * c + j;
+        if ($urandom_range(2) != 0) continue;
+        plan_enable[m] = 1'b1;
+        plan_group[m] = $urandom_range(1);
+        plan_latency2[m] = spec_read_latency(m) == 2 && $urandom_range(1);
+        repeat ($urandom_range(4)) begin
+          mem_fault(m, FAULT_STUCK, $urandom_range((1 << spec_row_bits(m)) - 1),
+                    $urandom_range(mem_width(m) * (1 << mem_col_bits(m)) - 1), $urandom_range(1));
+        end
+        if ($urandom_range(5) == 0) mem_fault(m, FAULT_IO, 0, $urandom_range(mem_width(m) - 1), $urandom_range(1));
+      end
+      fbm_random_algorithm(c);
+      repair_configure(c);
+      if (march_run(c) < 0) tb_error($sformatf("March simulator refused controller %0d's run", c));
+    end
+    total = fbm_model_total(diagnose);
+    limit = $urandom_range(1) ? 0 : $urandom_range(total + 2);
+    $display("run %0d: diagnose %b, target %0d, limit %0d, %0d failing reads diagnosed", run,
+             diagnose, target, limit, total);
+    if (target) fbm_writer(32'h0010_0FF0, 2048, 1'b1);
+    fbm_config_write(diagnose, target, limit);
+    if (!target) fbm_pins_begin();
+    else fbm_clear_got();
+    fbm_start_together(3'b111);
+    fbm_finish_together(3'b111);
+    if (!target) fbm_pins_end(1'b1);
+    if (limit != 0 && limit < total) total = limit;
+    if (target) begin
+      fbm_expect_writer(total, 0, 1'b0, 1'b0, 1'b1, "after the run");
+      fbm_read_buffer(fbm_base, total);
+      fbm_check_bursts(total);
+    end
+    got = fbm_compare(diagnose, limit == 0);
+    if (got != total) tb_error($sformatf("%0d entries, expected %0d", got, total));
+    fbm_expect_status(total, fbm_model_total(diagnose) - total, "after the run");
+    bus_check = 1'b1;
+  end
+  ist_finish_checks();
 endtask
 
 // MEMORY
@@ -831,6 +922,7 @@ task automatic run_fbm_test(input string name, output bit found);
     "fbm_pins_bira": test_fbm_pins_bira();
     "fbm_pins_rate": test_fbm_pins_rate();
     "fbm_pins_stream": test_fbm_pins_stream();
+    "fbm_random": test_fbm_random();
     "fbm_mem_boundary": test_fbm_mem_boundary();
     "fbm_mem_limits": test_fbm_mem_limits();
     "fbm_mem_lock": test_fbm_mem_lock();
