@@ -100,12 +100,16 @@ Tests
        one of them not diagnosed, with full FIFOs), ``fbm_pins_bira`` (the
        same repairs with and without diagnosis), ``fbm_pins_rate`` (three
        controllers uploading at once, run time and rate against the plan),
+       ``fbm_pins_stream`` (a pattern set through two nodes during an upload,
+       then the returned stream again), ``fbm_random`` (random collars,
+       faults, algorithms, diagnosed controllers, target and limit),
        ``fbm_mem_boundary`` (more than 256 entries into a buffer across a 4 KB
        boundary), ``fbm_mem_limits`` (a buffer filled exactly, overflow, an
-       error response, a disabled writer, size 0), ``fbm_mem_lock`` (the
+       error response, a disabled writer, size 0, the writer disabled in
+       mid-run), ``fbm_mem_lock`` (the
        sequencer lock, and the build without the sequencer),
-       ``fbm_mem_preempt`` (a WAIT_DONE timeout and a TAP preemption while
-       the writer works), ``fbm_keyon``, ``fbm_limit`` (the limit reached in
+       ``fbm_mem_preempt`` (a WAIT_DONE timeout, a TAP preemption and a
+       result write error while the writer works), ``fbm_keyon``, ``fbm_limit`` (the limit reached in
        the cycle of a take, the count across Marches, limit 0),
        ``fbm_resets``, ``fbm_path`` (the closed path and every slot in each
        build), ``fbm_off``
