@@ -400,8 +400,8 @@ reviewed before their design. The fixes below are in the specification.
      - ``fbm_mem_limits`` (writer disabled, write error, full buffer),
        ``fbm_mem_lock`` (lock set, and the ``IST_EN`` = 0 build),
        ``fbm_mem_preempt`` (TAP preemption and WAIT_DONE timeout),
-       ``fbm_limit``: the March ends and the counts are right. The proof
-       that no entry holds the March without bound.
+       ``fbm_limit``: the March ends and the counts are right. The
+       writer's wait check, ``ist_diag_wait`` (depth 48).
    * - D2
      - high
      - A key-on program waited for a diagnosed controller with WAIT_DONE and
