@@ -112,7 +112,8 @@ Tests
        result write error while the writer works), ``fbm_keyon``, ``fbm_limit`` (the limit reached in
        the cycle of a take, the count across Marches, limit 0),
        ``fbm_resets``, ``fbm_path`` (the closed path and every slot in each
-       build), ``fbm_off``
+       build), ``fbm_off``, ``fbm_default_table`` (rows above 255 and failing
+       bits above 31)
    * - Reset from unknown state
      - ``gate_reset_x`` (every control output known after reset, also run
        on the netlist by ``make gate``)

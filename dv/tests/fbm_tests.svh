@@ -311,7 +311,7 @@ endtask
 // add up.
 task automatic fbm_random_algorithm(input int c);
   int value = 0;
-  for (int e = 0; e < 8; e++) begin
+  for (int e = 0; e < 16; e++) begin
     int ops[$];
     repeat ($urandom_range(6, 1)) begin
       if ((e == 0 && ops.size() == 0) || $urandom_range(2) == 0) begin
@@ -323,7 +323,7 @@ task automatic fbm_random_algorithm(input int c);
     end
     plan_element[c][e] = element_value(1'($urandom_range(1)), ops);
   end
-  plan_last[c] = $urandom_range(7, 2);
+  plan_last[c] = $urandom_range(15, 2);
   plan_background[c] = $urandom_range(3);
   plan_fast_row[c] = 1'($urandom_range(1));
   plan_xor_mask[c] = $urandom_range(16383);
@@ -914,6 +914,51 @@ task automatic test_fbm_off();
   if (u_axi_mem.write_log.size() != 0) tb_error("AXI writes without the unit");
 endtask
 
+// DEFAULT TABLE
+// Rows above 255 and failing bits above 31 reach the upper fields of the
+// entry only with the default table. A short algorithm keeps the runs of 4K
+// words short, on the pins and then into the buffer.
+task automatic test_fbm_default_table();
+  int total;
+  bira_init();
+  plan_enable[8] = 1'b1;
+  plan_enable[9] = 1'b1;
+  plan_element[1][0] = element_value(1'b0, '{OP_W1});
+  plan_element[1][1] = element_value(1'b1, '{OP_R1, OP_W0});
+  plan_element[1][2] = element_value(1'b0, '{OP_R0});
+  plan_last[1] = 2;
+  mem_fault(8, FAULT_STUCK, 1023, 63 * 4 + 3, 0);
+  mem_fault(8, FAULT_STUCK, 517, 40 * 4 + 1, 1);
+  mem_fault(8, FAULT_STUCK, 517, 33 * 4 + 1, 1);
+  mem_fault(9, FAULT_STUCK, 3, 0, 1);
+  mem_fault(9, FAULT_STUCK, 800, 47 * 4 + 2, 0);
+  repair_configure(1);
+
+  fbm_config_write(3'b010, FBM_PINS, 0);
+  fbm_pins_begin();
+  fbm_start_together(3'b010);
+  fbm_finish_together(3'b010);
+  fbm_pins_end(1'b1);
+  total = fbm_compare(3'b010, 1'b1);
+  fbm_expect_status(total, 0, "on the pins");
+  bus_check = 1'b1;
+
+  if (IST_EN) begin
+    fbm_axi_prepare();
+    fbm_writer(32'h0011_0000, 64, 1'b1);
+    fbm_config_write(3'b010, FBM_MEMORY, 0);
+    fbm_start_together(3'b010);
+    fbm_finish_together(3'b010);
+    fbm_expect_writer(total, 0, 1'b0, 1'b0, 1'b1, "into the buffer");
+    fbm_clear_got();
+    fbm_read_buffer(fbm_base, total);
+    void'(fbm_compare(3'b010, 1'b1));
+    fbm_expect_status(total, 0, "into the buffer");
+    ist_finish_checks();
+  end
+  test_fbm_path();
+endtask
+
 // DISPATCH
 task automatic run_fbm_test(input string name, output bit found);
   found = 1'b1;
@@ -931,6 +976,7 @@ task automatic run_fbm_test(input string name, output bit found);
     "fbm_limit": test_fbm_limit();
     "fbm_resets": test_fbm_resets();
     "fbm_path": test_fbm_path();
+    "fbm_default_table": test_fbm_default_table();
     "fbm_off": test_fbm_off();
     default: found = 1'b0;
   endcase
