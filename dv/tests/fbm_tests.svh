@@ -62,6 +62,34 @@ function automatic void fbm_check_bursts(int expected);
   end
 endfunction
 
+// Polls BIST_STATUS until every controller in mask is idle. When a
+// controller's busy has fallen, all of its entries must be out on the pins.
+task automatic fbm_watch_busy(input int mask);
+  logic [31:0] word;
+  bit idle[CONTROLLERS];
+  int polls = 0;
+  int entries;
+  foreach (idle[c]) idle[c] = !mask[c];
+  while (!(idle[0] && idle[1] && idle[2]) && polls < FBM_POLL_LIMIT) begin
+    for (int c = 0; c < CONTROLLERS; c++) begin
+      if (idle[c]) continue;
+      reg_read("BIST_STATUS", word, c);
+      polls++;
+      if (reg_get(word, "BIST_STATUS.busy") != 0) continue;
+      idle[c] = 1'b1;
+      entries = 0;
+      for (int i = 0; i + FBM_PIN_WORDS <= fbm_pin_words.size(); i += FBM_PIN_WORDS) begin
+        if (int'(fbm_pin_words[i].data[13:12]) == c) entries++;
+      end
+      if (entries != fbm_model_total(1 << c)) begin
+        tb_error($sformatf("controller %0d not busy with %0d of its %0d entries on the pins", c,
+                           entries, fbm_model_total(1 << c)));
+      end
+    end
+  end
+  if (polls >= FBM_POLL_LIMIT) tb_error("a diagnosed controller stays busy");
+endtask
+
 // PINS
 // Stuck-at, transition and coupling faults, a stuck row and a stuck I/O, at
 // read latency 1 and 2, on all three controllers with controller 2 not
@@ -202,6 +230,7 @@ task automatic test_fbm_pins_rate();
   fbm_config_write(3'b111, FBM_PINS, 0);
   fbm_pins_begin();
   fbm_start_together(3'b111);
+  fbm_watch_busy(3'b111);
   fbm_finish_together(3'b111);
   fbm_pins_end(1'b1);
   total = fbm_compare(3'b111, 1'b1);
