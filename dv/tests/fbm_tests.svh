@@ -7,7 +7,9 @@ localparam int FBM_POLL_LIMIT = 20_000;
 // FAULTS
 // Every cell of a row stuck at value
 task automatic fbm_stuck_row(input int m, input int row, input int value);
-  for (int p = 0; p < mem_width(m) * (1 << mem_col_bits(m)); p++) mem_fault(m, FAULT_STUCK, row, p, value);
+  for (int p = 0; p < mem_width(m) * (1 << mem_col_bits(m)); p++) begin
+    mem_fault(m, FAULT_STUCK, row, p, value);
+  end
 endtask
 
 // A cell of I/O io at the last address, which fails the last read of March C-
