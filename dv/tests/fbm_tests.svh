@@ -279,6 +279,21 @@ task automatic test_fbm_pins_rate();
       tb_error($sformatf("controller %0d uploads one entry every %0.1f cycles", c, spacing));
     end
   end
+
+  // controller 0 alone
+  fbm_config_write(3'b001, FBM_PINS, 0);
+  fbm_pins_begin();
+  fbm_start_together(3'b001);
+  fbm_finish_together(3'b001);
+  fbm_pins_end(1'b1);
+  total = fbm_compare(3'b001, 1'b1);
+  fbm_span(memory[0], first, last);
+  $display("controller 0 alone: %0d entries, run of %0d cycles, %0.1f cycles more an entry (plan %0d)",
+           total, last - first + 1,
+           real'((last - first) - (quiet_last[0] - quiet_first[0])) / real'(total), FBM_PIN_CYCLES);
+  if ((last - first) - (quiet_last[0] - quiet_first[0]) > FBM_PIN_CYCLES * total + 64) begin
+    tb_error("controller 0 alone: run longer than 8 cycles an entry");
+  end
 endtask
 
 // A pattern set runs through two nodes, one of them with compare off, while a
