@@ -111,8 +111,8 @@ Tests
        ``fbm_mem_preempt`` (a WAIT_DONE timeout, a TAP preemption and a
        result write error while the writer works), ``fbm_keyon``, ``fbm_limit`` (the limit reached in
        the cycle of a take, the count across Marches, limit 0),
-       ``fbm_resets``, ``fbm_path`` (the closed path and every slot in each
-       build), ``fbm_off``, ``fbm_default_table`` (rows above 255 and failing
+       ``fbm_resets``, ``fbm_path`` (the closed path and every slot against the
+       slot table, with ``lbist_path`` in the other builds), ``fbm_off``, ``fbm_default_table`` (rows above 255 and failing
        bits above 31)
    * - Reset from unknown state
      - ``gate_reset_x`` (every control output known after reset, also run
