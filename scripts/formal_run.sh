@@ -27,6 +27,10 @@ proofs=(
   "auth unbounded"
   "ist_diag unbounded"
   "ist_diag_wait depth 48"
+  "fbm_tag unbounded"
+  "fbm_tag_cover depth 18"
+  "fbm unbounded"
+  "fbm_cover depth 40"
 )
 
 mkdir -p "$out" || exit 1
