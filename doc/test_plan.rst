@@ -106,7 +106,7 @@ Tests
        ``fbm_mem_boundary`` (more than 256 entries into a buffer across a 4 KB
        boundary), ``fbm_mem_limits`` (a buffer filled exactly, overflow, an
        error response, a disabled writer, size 0, the writer disabled in
-       mid-run), ``fbm_mem_lock`` (the
+       mid-run, a clear while busy), ``fbm_mem_lock`` (the
        sequencer lock, and the build without the sequencer),
        ``fbm_mem_preempt`` (a WAIT_DONE timeout, a TAP preemption and a
        result write error while the writer works), ``fbm_keyon``, ``fbm_limit`` (the limit reached in

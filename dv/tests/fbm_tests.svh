@@ -507,6 +507,40 @@ task automatic fbm_mem_disable(input int total);
   u_axi_mem.write_latency_max = 6;
 endtask
 
+// A write of FBM_CTRL with bit 0 while busy is 1, with a response held back so
+// that busy stays 1: enable stays set and nothing is cleared.
+task automatic fbm_mem_clear_busy(input int total);
+  logic [31:0] status;
+  logic [31:0] written;
+  logic [31:0] dropped;
+  int polls = 0;
+  u_axi_mem.forget_words(32'h0006_0000, 4 * 64);
+  u_axi_mem.write_log.delete();
+  u_axi_mem.buffer_bursts = 0;
+  fbm_writer(32'h0006_0000, 64, 1'b1);
+  fbm_config_write(3'b010, FBM_MEMORY, 0);
+  fbm_start_together(3'b010);
+  fbm_wait_written(3);
+  u_axi_mem.b_hold_until = u_axi_mem.cycle + 400;
+  do begin
+    reg_read("FBM_STATUS", status);
+    polls++;
+  end while (reg_get(status, "FBM_STATUS.busy") != 1 && polls < 100);
+  reg_read("FBM_WRITTEN", written);
+  reg_read("FBM_DROPPED", dropped);
+  reg_write("FBM_CTRL", reg_put("FBM_CTRL.enable", 1));
+  reg_expect("FBM_WRITTEN", written);
+  reg_expect("FBM_DROPPED", dropped);
+  reg_expect("FBM_STATUS", status, 0, reg_put("FBM_STATUS.busy", 1));
+  fbm_finish_together(3'b010);
+  u_axi_mem.b_hold_until = -1;
+  fbm_expect_writer(total, 0, 1'b0, 1'b0, 1'b1, "bit 0 written while busy");
+  fbm_clear_got();
+  fbm_read_buffer(fbm_base, total);
+  void'(fbm_compare(3'b010, 1'b1));
+  fbm_check_bursts(total);
+endtask
+
 task automatic test_fbm_mem_limits();
   int total;
   bira_init();
@@ -525,6 +559,7 @@ task automatic test_fbm_mem_limits();
   fbm_mem_case(64, 1'b0, -1, 0, 1'b0, "writer disabled");
   fbm_mem_case(0, 1'b1, -1, 0, 1'b1, "size 0");
   fbm_mem_disable(total);
+  fbm_mem_clear_busy(total);
   ist_finish_checks();
 endtask
 
