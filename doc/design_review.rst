@@ -401,7 +401,8 @@ reviewed before their design. The fixes below are in the specification.
        ``fbm_mem_lock`` (lock set, and the ``IST_EN`` = 0 build),
        ``fbm_mem_preempt`` (TAP preemption and WAIT_DONE timeout),
        ``fbm_limit``: the March ends and the counts are right. The
-       writer's wait check, ``ist_diag_wait`` (depth 48).
+       ``fbm`` proof (the room bit low at most 23 cycles on the pins,
+       unbounded) and the writer's wait check ``ist_diag_wait`` (depth 48).
    * - D2
      - high
      - A key-on program waited for a diagnosed controller with WAIT_DONE and
