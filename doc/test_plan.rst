@@ -94,6 +94,26 @@ Tests
        ``auth_chain_reload`` (relock and TRST part-way through a chain scan),
        ``auth_resets``, ``auth_secrecy`` (one session under two keys),
        ``auth_build_off``, ``auth_gate``
+   * - Fail-bitmap upload
+     - ``fbm_pins_faults`` (stuck-at, transition and coupling faults, a stuck
+       row and a stuck I/O at read latency 1 and 2 on all three controllers,
+       one of them not diagnosed, with full FIFOs), ``fbm_pins_bira`` (the
+       same repairs with and without diagnosis), ``fbm_pins_rate`` (three
+       controllers uploading at once, run time and rate against the plan),
+       ``fbm_pins_stream`` (a pattern set through two nodes during an upload,
+       then the returned stream again), ``fbm_random`` (random collars,
+       faults, algorithms, diagnosed controllers, target and limit),
+       ``fbm_mem_boundary`` (more than 256 entries into a buffer across a 4 KB
+       boundary), ``fbm_mem_limits`` (a buffer filled exactly, overflow, an
+       error response, a disabled writer, size 0, the writer disabled in
+       mid-run, a clear while busy), ``fbm_mem_lock`` (the
+       sequencer lock, and the build without the sequencer),
+       ``fbm_mem_preempt`` (a WAIT_DONE timeout, a TAP preemption and a
+       result write error while the writer works), ``fbm_keyon``, ``fbm_limit`` (the limit reached in
+       the cycle of a take, the count across Marches, limit 0),
+       ``fbm_resets``, ``fbm_path`` (the closed path and every slot against the
+       slot table, with ``lbist_path`` in the other builds), ``fbm_off``, ``fbm_default_table`` (rows above 255 and failing
+       bits above 31)
    * - Bus segments
      - ``seg_pins_two_sets`` (parallel mode from both pin pairs: pattern sets
        of different geometry, compare on and off, masks, fields ending in the
@@ -430,3 +450,7 @@ reads them from ``IST_STATUS``.
        ``i_auth_nonce_valid`` already high
    * - ``cover_chain_reload_relock``
      - a relock closes the open chain SIB, so the fuse load restarts
+   * - ``cover_fbm_overflow``
+     - a read of ``FBM_STATUS`` shows ``overflow``
+   * - ``cover_fbm_error``
+     - a read of ``FBM_STATUS`` shows ``error``

@@ -221,6 +221,7 @@ module shk_tb
   `include "lbist_env.svh"
   `include "auth_env.svh"
   `include "seg_env.svh"
+  `include "fbm_env.svh"
 
   // TESTS
   `include "setup_tests.svh"
@@ -235,11 +236,12 @@ module shk_tb
   `include "fbm_smoke_tests.svh"
   `include "sched_bringup_tests.svh"
   `include "seg_tests.svh"
+  `include "fbm_tests.svh"
 
   // TEST GROUPS IN INITIAL BLOCKS OF THEIR OWN
   // The second simulator builds each initial block as one function, and the main one
-  // is already its largest C++ file. The logic BIST, lock and bus segment tests
-  // therefore run in blocks of their own, started by the main block.
+  // is already its largest C++ file. The logic BIST, lock, bus segment and fail-bitmap
+  // tests therefore run in blocks of their own, started by the main block.
   string group_test;
   bit lbist_go = 1'b0;
   bit lbist_found = 1'b0;
@@ -250,6 +252,9 @@ module shk_tb
   bit seg_go = 1'b0;
   bit seg_found = 1'b0;
   bit seg_done = 1'b0;
+  bit fbm_go = 1'b0;
+  bit fbm_found = 1'b0;
+  bit fbm_done = 1'b0;
 
   initial begin : lbist_group
     wait (lbist_go);
@@ -267,6 +272,12 @@ module shk_tb
     wait (seg_go);
     run_seg_test(group_test, seg_found);
     seg_done = 1'b1;
+  end
+
+  initial begin : fbm_group
+    wait (fbm_go);
+    run_fbm_test(group_test, fbm_found);
+    fbm_done = 1'b1;
   end
 
   initial begin : main
@@ -305,6 +316,11 @@ module shk_tb
       seg_go = 1'b1;
       wait (seg_done);
       found = seg_found;
+    end
+    if (!found) begin
+      fbm_go = 1'b1;
+      wait (fbm_done);
+      found = fbm_found;
     end
     if (!found) tb_error($sformatf("unknown test '%s'", name));
 
