@@ -863,8 +863,7 @@ endtask
 // Controller 0 diagnoses a March with stuck cells and uploads its entries to
 // the pins while segment 1 streams in parallel mode. The entries replace the
 // words of pin pair 0 only, and segment 1's stream returns on pin pair 1 as
-// the model predicts.
-localparam logic [11:0] FBM_SYNC = 12'h5A3;
+// the model predicts. The sync field comes from the fail-bitmap environment.
 
 task automatic test_seg_fbm_upload();
   int nodes1[$] = '{5, 6};
