@@ -66,9 +66,9 @@ line is gone.
    "M040", "auth", "rtl/shk_auth_present.sv:59", "assign o_done = (round_r == ROUND_FINAL);", "assign o_done = (round_r != ROUND_FINAL);", "auth_unlock", "killed"
    "M041", "auth", "rtl/shk_auth_present.sv:128", "| ({AUTH_BLOCK_W{in_round}} & permuted)", "| ({AUTH_BLOCK_W{in_round}} | permuted)", "auth_unlock", "killed"
    "M042", "auth", "rtl/shk_tap.sv:63", ".RESET(1'b1)", ".RESET(1'b0)", "proof", "equivalent"
-   "M051", "fbm", "rtl/shk_fbm.sv:303", "end else if (cfg_written) begin", "end else if (!(cfg_written)) begin", "fbm_smoke_pins", "killed"
+   "M051", "fbm", "rtl/shk_fbm.sv:311", "end else if (cfg_written) begin", "end else if (!(cfg_written)) begin", "fbm_smoke_pins", "killed"
    "M052", "fbm", "rtl/shk_ist_diag.sv:190", "end else if (diag_aw_done) begin", "end else if (!(diag_aw_done)) begin", "fbm_smoke_writer_busy", "killed"
-   "M053", "fbm", "rtl/shk_fbm.sv:263", "send_r <= 1'b1;", "send_r <= 1'b0;", "fbm_smoke_pins", "killed"
+   "M053", "fbm", "rtl/shk_fbm.sv:271", "send_r <= 1'b1;", "send_r <= 1'b0;", "fbm_smoke_pins", "killed"
    "M054", "fbm", "rtl/shk_ist_diag.sv:170", "active_r <= 1'b0;", "active_r <= 1'b1;", "fbm_smoke_writer", "killed"
 
 Checkers on planted bugs

@@ -77,6 +77,14 @@ module shk_fbm
     return sum[FBM_COUNT_W] ? '1 : sum[FBM_COUNT_W-1:0];
   endfunction
 
+  // Controller offset places after the owner, counted round
+  function automatic logic [OWNER_W-1:0] next_owner(input logic [OWNER_W-1:0] owner,
+                                                     input int unsigned offset);
+    int unsigned position;
+    position = int'(owner) + offset;
+    return OWNER_W'(position >= NUM_CTRLS ? position - NUM_CTRLS : position);
+  endfunction
+
   function automatic logic [1:0] ones(input logic [NUM_CTRLS-1:0] value);
     logic [1:0] result = '0;
     for (int c = 0; c < NUM_CTRLS; c++) result = result + 2'(value[c]);
@@ -245,7 +253,7 @@ module shk_fbm
     found = 1'b0;
     chosen = owner_r;
     for (int offset = 1; offset <= NUM_CTRLS; offset++) begin
-      index = OWNER_W'((int'(owner_r) + offset) % NUM_CTRLS);
+      index = next_owner(owner_r, offset);
       if (!found && candidate[index]) begin
         found = 1'b1;
         chosen = index;
