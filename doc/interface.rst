@@ -2536,8 +2536,8 @@ Status segment
      - Description
    * - 0
      - ``empty``
-     - No entry is in the unit: none is on its way from a controller, waiting
-       in an entry register or being sent.
+     - No entry is in the unit: none taken in an earlier cycle is on its way
+       from a controller, waiting in an entry register or being sent.
    * - 16:1
      - ``uploaded``
      - Entries that have left the unit in this diagnosis run, saturating at
