@@ -170,7 +170,8 @@ endfunction
 function automatic bit seg_built(int slot);
   case (seg_kind(slot))
     SEG_LBIST_CONFIG, SEG_LBIST_STATUS, SEG_LBIST_SIG: return LBIST_EN;
-    SEG_FBM_CONFIG, SEG_FBM_STATUS, SEG_SCHED_CONFIG, SEG_SCHED_STATUS, SEG_BUS_CONFIG: return 1'b0;
+    SEG_SCHED_CONFIG, SEG_SCHED_STATUS: return SCHED_EN;
+    SEG_FBM_CONFIG, SEG_FBM_STATUS, SEG_BUS_CONFIG: return 1'b0;
     default: return 1'b1;
   endcase
 endfunction

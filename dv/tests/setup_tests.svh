@@ -60,6 +60,13 @@ function automatic void setup_fields(input int slot, output setup_field_t fields
       fields.push_back('{"budget", 128, 9});
       fields.push_back('{"enable", 137, 1});
     end
+    SEG_SCHED_STATUS: begin
+      fields.push_back('{"cancel", 0, 1});
+      fields.push_back('{"total", 1, 9});
+      fields.push_back('{"waiting", 10, 4});
+      fields.push_back('{"running", 14, 4});
+      fields.push_back('{"refused", 18, 4});
+    end
     SEG_LOADER_STATUS: begin
       fields.push_back('{"apply", 0, 1});
       fields.push_back('{"program", 1, 1});
@@ -262,8 +269,8 @@ task automatic setup_readback_test();
     end
   end
   net_open(slots);
-  setup_expect_length(NUM_SLOTS + 35 + 8 * 46 + 3 * (277 + 4 + 8 * 5) + (LBIST_EN ? 80 : 0),
-                      "every configuration open");
+  setup_expect_length(NUM_SLOTS + 35 + 8 * 46 + 3 * (277 + 4 + 8 * 5) + (LBIST_EN ? 80 : 0) +
+                      (SCHED_EN ? 138 : 0), "every configuration open");
 
   // three rounds: random, its complement and random again
   for (int round = 0; round < 3; round++) begin
