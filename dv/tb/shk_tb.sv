@@ -225,11 +225,14 @@ module shk_tb
   `include "gate_tests.svh"
   `include "lbist_tests.svh"
   `include "auth_tests.svh"
+  // The scheduler environment reads the memory tests' plan, so it comes after them.
+  `include "sched_env.svh"
+  `include "sched_tests.svh"
 
   // TEST GROUPS IN INITIAL BLOCKS OF THEIR OWN
   // The second simulator builds each initial block as one function, and the main one
-  // is already its largest C++ file. The logic BIST and lock tests therefore run
-  // in blocks of their own, started by the main block.
+  // is already its largest C++ file. The logic BIST, lock and scheduler tests
+  // therefore run in blocks of their own, started by the main block.
   string group_test;
   bit lbist_go = 1'b0;
   bit lbist_found = 1'b0;
@@ -237,6 +240,9 @@ module shk_tb
   bit auth_go = 1'b0;
   bit auth_found = 1'b0;
   bit auth_done = 1'b0;
+  bit sched_go = 1'b0;
+  bit sched_found = 1'b0;
+  bit sched_done = 1'b0;
 
   initial begin : lbist_group
     wait (lbist_go);
@@ -248,6 +254,12 @@ module shk_tb
     wait (auth_go);
     run_auth_test(group_test, auth_found);
     auth_done = 1'b1;
+  end
+
+  initial begin : sched_group
+    wait (sched_go);
+    run_sched_test(group_test, sched_found);
+    sched_done = 1'b1;
   end
 
   initial begin : main
@@ -279,6 +291,11 @@ module shk_tb
       auth_go = 1'b1;
       wait (auth_done);
       found = auth_found;
+    end
+    if (!found) begin
+      sched_go = 1'b1;
+      wait (sched_done);
+      found = sched_found;
     end
     if (!found) tb_error($sformatf("unknown test '%s'", name));
 

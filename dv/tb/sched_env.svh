@@ -1,0 +1,587 @@
+// Scheduler environment: the C model, configuration, status and a port monitor of the running weight.
+
+// C MODEL
+import "DPI-C" function void sched_reset();
+import "DPI-C" function void sched_set_collar(
+  input int mem,
+  input int weight,
+  input int collar_on,
+  input int group
+);
+import "DPI-C" function void sched_set_core_weight(
+  input int node,
+  input int weight
+);
+import "DPI-C" function void sched_set_budget(
+  input int value,
+  input int on
+);
+import "DPI-C" function int sched_group_weight(
+  input int controller,
+  input int group
+);
+import "DPI-C" function int sched_lbist_weight(input int cores);
+import "DPI-C" function int sched_controller_start(input int controller);
+import "DPI-C" function int sched_lbist_start(input int cores);
+import "DPI-C" function int sched_refused_mask();
+import "DPI-C" function void sched_plan_clear();
+import "DPI-C" function int sched_plan_job(
+  input int requester,
+  input int weight,
+  input int hold
+);
+import "DPI-C" function void sched_plan_request(
+  input int requester,
+  input longint cycle
+);
+import "DPI-C" function void sched_plan_cancel(input longint cycle);
+import "DPI-C" function int sched_plan_run(input longint limit);
+import "DPI-C" function longint sched_grant_cycle(
+  input int requester,
+  input int job
+);
+import "DPI-C" function longint sched_request_cycle(
+  input int requester,
+  input int job
+);
+import "DPI-C" function int sched_grant_count();
+import "DPI-C" function int sched_grant_requester(input int index);
+import "DPI-C" function int sched_cancelled();
+import "DPI-C" function int sched_max_total();
+import "DPI-C" function int sched_status_at(input longint cycle);
+
+// FIELDS
+localparam int SCHED_LBIST = 3;
+localparam int SCHED_REQUESTERS = 4;
+localparam int SC_CONFIG_BITS = 138;
+localparam int SC_STATUS_BITS = 22;
+localparam int SC_CANCEL = 0;
+localparam logic [11:0] SC_STATUS_ADDR = 12'h068;
+localparam logic [11:0] SC_CTRL_ADDR = 12'h06C;
+localparam logic [11:0] SC_BUILD_ADDR = 12'h000;
+localparam logic [11:0] SC_BIST_STATUS_ADDR = 12'h030;
+localparam int SC_BUILD_BIT = 6;
+localparam int SC_PRINTS = 20;
+
+typedef struct {
+  int total;
+  logic [3:0] waiting;
+  logic [3:0] running;
+  logic [3:0] refused;
+} sched_state_t;
+
+// Configuration as the tests plan it
+int sc_collar_weight[MEMORIES];
+int sc_core_weight[NUM_NODES];
+int sc_budget = 0;
+bit sc_enable = 1'b0;
+
+function automatic logic [SEG_MAX_BITS-1:0] sched_config_value();
+  logic [SEG_MAX_BITS-1:0] value;
+  value = '0;
+  for (int m = 0; m < MEMORIES; m++) value[4*m+:4] = 4'(sc_collar_weight[m]);
+  for (int n = 0; n < NUM_NODES; n++) value[96+4*n+:4] = 4'(sc_core_weight[n]);
+  value[136:128] = 9'(sc_budget);
+  value[137] = sc_enable;
+  return value;
+endfunction
+
+function automatic sched_state_t sched_decode_segment(logic [SEG_MAX_BITS-1:0] value);
+  sched_state_t state;
+  state.total = int'(value[9:1]);
+  state.waiting = value[13:10];
+  state.running = value[17:14];
+  state.refused = value[21:18];
+  return state;
+endfunction
+
+function automatic sched_state_t sched_decode_apb(logic [31:0] word);
+  sched_state_t state;
+  state.total = int'(word[8:0]);
+  state.waiting = word[19:16];
+  state.running = word[23:20];
+  state.refused = word[27:24];
+  return state;
+endfunction
+
+// The model's status has total, waiting and running, the mask comes apart.
+function automatic sched_state_t sched_decode_model(int value, int refused);
+  sched_state_t state;
+  state.total = value & 9'h1FF;
+  state.waiting = 4'(value >> 9);
+  state.running = 4'(value >> 13);
+  state.refused = 4'(refused);
+  return state;
+endfunction
+
+function automatic string sched_state_text(sched_state_t state);
+  return $sformatf("total %0d waiting %b running %b refused %b", state.total, state.waiting,
+                   state.running, state.refused);
+endfunction
+
+function automatic bit sched_state_equal(sched_state_t a, sched_state_t b);
+  return a.total == b.total && a.waiting === b.waiting && a.running === b.running &&
+      a.refused === b.refused;
+endfunction
+
+function automatic int sched_plan_core_weight(logic [NUM_NODES-1:0] cores);
+  int sum;
+  sum = 0;
+  for (int n = 0; n < NUM_NODES; n++) if (cores[n]) sum += sc_core_weight[n];
+  return sum;
+endfunction
+
+// The model takes the weights, the budget and the collars that the scans wrote.
+function automatic void sched_model_sync();
+  for (int m = 0; m < MEMORIES; m++) begin
+    sched_set_collar(m, sc_collar_weight[m], int'(plan_enable[m]), plan_group[m]);
+  end
+  for (int n = 0; n < NUM_NODES; n++) sched_set_core_weight(n, sc_core_weight[n]);
+  sched_set_budget(sc_budget, int'(sc_enable));
+endfunction
+
+function automatic void sched_plan_reset();
+  foreach (sc_collar_weight[m]) sc_collar_weight[m] = 0;
+  foreach (sc_core_weight[n]) sc_core_weight[n] = 0;
+  sc_budget = 0;
+  sc_enable = 1'b0;
+endfunction
+
+// PORT MONITOR
+// A granted group is counted from the cycle after its grant, two before its
+// first macro access, to its release, one after its last access. A logic BIST
+// run is counted from its first to its last shift. Both lie inside the
+// scheduler's own count, so their sum must stay within the budget.
+bit sm_on = 1'b0;
+bit sm_collar_on[MEMORIES];
+int sm_collar_group[MEMORIES];
+logic [NUM_NODES-1:0] sm_cores = '0;
+longint sm_first[CONTROLLERS][8];
+longint sm_last[CONTROLLERS][8];
+longint sm_lb_first;
+longint sm_lb_last;
+int sm_max_weight;
+int sm_heavy_waits;
+
+function automatic void sched_monitor_begin(logic [NUM_NODES-1:0] cores);
+  for (int m = 0; m < MEMORIES; m++) begin
+    sm_collar_on[m] = plan_enable[m];
+    sm_collar_group[m] = plan_group[m];
+  end
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    for (int g = 0; g < 8; g++) begin
+      sm_first[c][g] = -1;
+      sm_last[c][g]  = -1;
+    end
+  end
+  sm_cores = cores;
+  sm_lb_first = -1;
+  sm_lb_last = -1;
+  sm_max_weight = 0;
+  sm_heavy_waits = 0;
+  sm_on = 1'b1;
+endfunction
+
+always @(posedge clk) begin : sched_monitor
+  int c;
+  int g;
+  if (sm_on && i_rst_n === 1'b1) begin
+    for (int m = 0; m < MEMORIES; m++) begin
+      if (sm_collar_on[m] && o_mem_ce[m] === 1'b1 && o_mem_ready[m] === 1'b0) begin
+        c = m / SLOTS_PER_CONTROLLER;
+        g = sm_collar_group[m];
+        if (sm_first[c][g] < 0) sm_first[c][g] = bus_cycle;
+        sm_last[c][g] = bus_cycle;
+      end
+    end
+    if ((o_core_shift_en & sm_cores) != '0) begin
+      if (sm_lb_first < 0) sm_lb_first = bus_cycle;
+      sm_lb_last = bus_cycle;
+    end
+  end
+end
+
+// Observed grant cycles: two before a group's first access, one before a
+// run's first shift, -1 when none was seen
+function automatic longint sm_group_grant(int c, int g);
+  return sm_first[c][g] < 0 ? -1 : sm_first[c][g] - 2;
+endfunction
+
+function automatic longint sm_lbist_grant();
+  return sm_lb_first < 0 ? -1 : sm_lb_first - 1;
+endfunction
+
+typedef struct {
+  int requester;
+  int group;
+  longint request;
+  longint grant;
+  int weight;
+} sm_request_t;
+
+// Requests of the watched runs: the first of each started requester in
+// cycle first_request, each later group in the cycle after the last access
+// of the group before.
+function automatic void sm_requests(logic [3:0] started, longint first_request,
+                                    output sm_request_t requests[$]);
+  longint previous_last;
+  requests.delete();
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    if (!started[c]) continue;
+    previous_last = -1;
+    for (int g = 0; g < 8; g++) begin
+      if (!sm_collar_used(c, g)) continue;
+      requests.push_back('{c, g, previous_last < 0 ? first_request : previous_last + 1,
+                           sm_group_grant(c, g), sm_group_weight(c, g)});
+      if (sm_last[c][g] < 0) break;
+      previous_last = sm_last[c][g];
+    end
+  end
+  if (started[SCHED_LBIST]) begin
+    requests.push_back('{SCHED_LBIST, 0, first_request, sm_lbist_grant(),
+                         sched_plan_core_weight(sm_cores)});
+  end
+endfunction
+
+function automatic bit sm_collar_used(int c, int g);
+  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+    int m = SLOTS_PER_CONTROLLER * c + j;
+    if (sm_collar_on[m] && sm_collar_group[m] == g) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+function automatic int sm_group_weight(int c, int g);
+  int sum;
+  sum = 0;
+  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+    int m = SLOTS_PER_CONTROLLER * c + j;
+    if (sm_collar_on[m] && sm_collar_group[m] == g) sum += sc_collar_weight[m];
+  end
+  return sum;
+endfunction
+
+function automatic string sm_name(int requester, int group);
+  if (requester == SCHED_LBIST) return "logic BIST";
+  return $sformatf("controller %0d group %0d", requester, group);
+endfunction
+
+// The running weight at the ports never exceeds the budget.
+function automatic void sched_monitor_weight(string label);
+  longint starts[$];
+  longint ends[$];
+  int weights[$];
+  int sum;
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    for (int g = 0; g < 8; g++) begin
+      if (sm_first[c][g] < 0) continue;
+      starts.push_back(sm_first[c][g] - 1);
+      ends.push_back(sm_last[c][g] + 1);
+      weights.push_back(sm_group_weight(c, g));
+    end
+  end
+  if (sm_lb_first >= 0) begin
+    starts.push_back(sm_lb_first);
+    ends.push_back(sm_lb_last);
+    weights.push_back(sched_plan_core_weight(sm_cores));
+  end
+  sm_max_weight = 0;
+  foreach (starts[i]) begin
+    sum = 0;
+    foreach (starts[k]) if (starts[k] <= starts[i] && starts[i] <= ends[k]) sum += weights[k];
+    if (sum > sm_max_weight) sm_max_weight = sum;
+    if (sc_enable && sum > sc_budget) begin
+      tb_error($sformatf("%s: running weight %0d at the ports in cycle %0d, budget %0d", label,
+                         sum, starts[i], sc_budget));
+    end
+  end
+  $display("%s: largest running weight at the ports %0d, budget %0d", label, sm_max_weight,
+           sc_budget);
+endfunction
+
+// Grants follow arrival order, requests of one cycle in requester order, so
+// no later request passes a waiting one, whatever their weights.
+function automatic void sched_monitor_order(string label, logic [3:0] started,
+                                            longint first_request);
+  sm_request_t requests[$];
+  sm_request_t a;
+  sm_request_t b;
+  sm_requests(started, first_request, requests);
+  requests.sort() with (item.request * 8 + item.requester);
+  for (int i = 0; i < requests.size(); i++) begin
+    a = requests[i];
+    if (a.grant < 0) continue;
+    if (sc_enable && a.grant <= a.request) begin
+      tb_error($sformatf("%s: %s granted in cycle %0d, requested in %0d", label,
+                         sm_name(a.requester, a.group), a.grant, a.request));
+    end
+    for (int k = i + 1; k < requests.size(); k++) begin
+      b = requests[k];
+      if (b.grant >= 0 && b.grant <= a.grant && sc_enable) begin
+        tb_error($sformatf("%s: %s (request %0d) granted in %0d, not after %s (request %0d, grant %0d)",
+                           label, sm_name(b.requester, b.group), b.request, b.grant,
+                           sm_name(a.requester, a.group), a.request, a.grant));
+      end
+    end
+  end
+  foreach (requests[i]) begin
+    $display("%s: %s, weight %0d, request %0d, grant %0d", label,
+             sm_name(requests[i].requester, requests[i].group), requests[i].weight,
+             requests[i].request, requests[i].grant);
+  end
+endfunction
+
+// The Update-DR cycle of one start of the started requesters, from the
+// first grant: the first request is granted in the cycle after it is made
+// on an idle scheduler.
+function automatic longint sched_derive_update(logic [3:0] started);
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    if (!started[c]) continue;
+    for (int g = 0; g < 8; g++) begin
+      if (sm_collar_used(c, g)) return sm_group_grant(c, g) - (sc_enable ? 11 : 2);
+    end
+  end
+  return sm_lbist_grant() - (sc_enable ? 11 : 1);
+endfunction
+
+// MODEL COMPARISON
+// The model gets the starts, the weights and how long each grant was held,
+// from the ports for a group and from the logic BIST model for a run, and
+// gives every grant cycle. A group that never ended holds its grant.
+function automatic void sched_compare_model(string label, logic [3:0] started, longint update,
+                                            longint cancel = -1);
+  int jobs[CONTROLLERS][8];
+  int hold;
+  int errors;
+  longint limit;
+  longint expected;
+  longint seen;
+  string order_seen;
+  string order_model;
+  sm_request_t requests[$];
+
+  sched_model_sync();
+  sched_plan_clear();
+  limit = update + 200;
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    if (!started[c]) continue;
+    sched_plan_request(c, update + (sc_enable ? 10 : 2));
+    for (int g = 0; g < 8; g++) begin
+      jobs[c][g] = -1;
+      if (!sm_collar_used(c, g)) continue;
+      hold = sm_last[c][g] < 0 ? -1 : int'(sm_last[c][g] - sm_first[c][g]) + 4;
+      jobs[c][g] = sched_plan_job(c, sched_group_weight(c, g), hold);
+      if (sm_last[c][g] + 200 > limit) limit = sm_last[c][g] + 200;
+    end
+  end
+  if (started[SCHED_LBIST]) begin
+    sched_plan_request(SCHED_LBIST, update + (sc_enable ? 10 : 1));
+    void'(sched_plan_job(SCHED_LBIST, sched_lbist_weight(int'(sm_cores)),
+                         int'(lbist_run_end()) - 1));
+    if (sm_lb_last + 200 > limit) limit = sm_lb_last + 200;
+  end
+  if (cancel >= 0) begin
+    sched_plan_cancel(cancel);
+    if (cancel + 200 > limit) limit = cancel + 200;
+  end
+  void'(sched_plan_run(limit));
+
+  errors = 0;
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    if (!started[c]) continue;
+    for (int g = 0; g < 8; g++) begin
+      if (jobs[c][g] < 0) continue;
+      expected = sched_grant_cycle(c, jobs[c][g]);
+      seen = sm_group_grant(c, g);
+      if (expected != seen) begin
+        errors++;
+        if (errors <= SC_PRINTS) begin
+          tb_error($sformatf("%s: controller %0d group %0d granted in cycle %0d, the model grants in %0d",
+                             label, c, g, seen, expected));
+        end
+      end
+    end
+  end
+  if (started[SCHED_LBIST]) begin
+    expected = sched_grant_cycle(SCHED_LBIST, 0);
+    seen = sm_lbist_grant();
+    if (expected != seen) begin
+      tb_error($sformatf("%s: logic BIST granted in cycle %0d, the model grants in %0d", label,
+                         seen, expected));
+    end
+  end
+
+  // grant order, as the model and the ports give it
+  order_model = "";
+  for (int k = 0; k < sched_grant_count(); k++) begin
+    order_model = {order_model, $sformatf(" %0d", sched_grant_requester(k))};
+  end
+  sm_requests(started, update + (sc_enable ? 10 : 2), requests);
+  requests = requests.find(item) with (item.grant >= 0);
+  requests.sort() with (item.grant * 8 + item.requester);
+  order_seen = "";
+  foreach (requests[i]) order_seen = {order_seen, $sformatf(" %0d", requests[i].requester)};
+  if (order_seen != order_model) begin
+    tb_error($sformatf("%s: grant order%s, the model's%s", label, order_seen, order_model));
+  end
+
+  // light requests that fitted the budget but waited behind an earlier heavy one
+  sm_heavy_waits = 0;
+  foreach (requests[i]) begin
+    foreach (requests[k]) begin
+      if (requests[k].request < requests[i].request ||
+          (requests[k].request == requests[i].request &&
+           requests[k].requester < requests[i].requester)) begin
+        if (requests[k].weight > requests[i].weight && requests[i].request < requests[k].grant &&
+            (sched_status_at(requests[i].request + 1) & 9'h1FF) + requests[i].weight <= sc_budget) begin
+          sm_heavy_waits++;
+        end
+      end
+    end
+  end
+  $display("%s: grant order%s, model largest total %0d, %0d light requests held behind heavier ones",
+           label, order_model, sched_max_total(), sm_heavy_waits);
+endfunction
+
+// SETUP AND STATUS ACCESS
+// The scans run in this one process, because the simulators inline tasks at
+// each call.
+typedef enum int {
+  SC_OP_CONFIGURE,
+  SC_OP_STATUS,
+  SC_OP_CANCEL
+} sched_op_t;
+
+bit sc_pending = 1'b0;
+sched_op_t sc_op;
+sched_state_t sc_state;  // status as last read
+logic [SEG_MAX_BITS-1:0] sc_config_read;
+
+task automatic sched_do_configure();
+  int slots[$];
+  logic [SEG_MAX_BITS-1:0] value;
+  slots = '{SCHED_CONFIG_SLOT, SCHED_STATUS_SLOT};
+  net_open(slots);
+  seg_rw(SCHED_CONFIG_SLOT, sched_config_value(), value);
+  sc_config_read = value;
+  net_close();
+endtask
+
+task automatic sched_do_status(bit cancel);
+  int slots[$];
+  logic [SEG_MAX_BITS-1:0] value;
+  if (!net_sib_open[SCHED_STATUS_SLOT]) begin
+    slots = '{SCHED_STATUS_SLOT};
+    net_open(slots);
+  end
+  seg_rw(SCHED_STATUS_SLOT, cancel ? 1024'(1) << SC_CANCEL : 1024'(0), value);
+  sc_state = sched_decode_segment(value);
+  if (value[0] !== 1'b0) tb_error("scheduler status captured the cancel bit as 1");
+endtask
+
+initial begin : sched_server
+  forever begin
+    wait (sc_pending);
+    case (sc_op)
+      SC_OP_CONFIGURE: sched_do_configure();
+      SC_OP_STATUS: sched_do_status(1'b0);
+      default: sched_do_status(1'b1);
+    endcase
+    sc_pending = 1'b0;
+  end
+end
+
+task automatic sched_call(sched_op_t op);
+  sc_op = op;
+  sc_pending = 1'b1;
+  wait (!sc_pending);
+endtask
+
+// Writes the planned configuration, which must be done with nothing waiting or running.
+task automatic sched_configure();
+  sched_call(SC_OP_CONFIGURE);
+  sched_model_sync();
+endtask
+
+task automatic sched_read_status();
+  sched_call(SC_OP_STATUS);
+endtask
+
+task automatic sched_cancel_by_tap();
+  sched_call(SC_OP_CANCEL);
+endtask
+
+task automatic sched_apb_status(output sched_state_t state, output logic [31:0] word);
+  logic slverr;
+  apb_read(SC_STATUS_ADDR, word, slverr);
+  if (slverr !== 1'b0) tb_error($sformatf("SCHED_STATUS read: pslverr %b", slverr));
+  if ((word & 32'hF000_FE00) !== '0) tb_error($sformatf("SCHED_STATUS %h: reserved bits set", word));
+  state = sched_decode_apb(word);
+endtask
+
+task automatic sched_expect_apb(sched_state_t expected, string when);
+  sched_state_t state;
+  logic [31:0] word;
+  sched_apb_status(state, word);
+  if (!sched_state_equal(state, expected)) begin
+    tb_error($sformatf("%s: SCHED_STATUS %s, expected %s", when, sched_state_text(state),
+                       sched_state_text(expected)));
+  end
+endtask
+
+task automatic sched_expect_segment(sched_state_t expected, string when);
+  sched_read_status();
+  if (!sched_state_equal(sc_state, expected)) begin
+    tb_error($sformatf("%s: scheduler status %s, expected %s", when, sched_state_text(sc_state),
+                       sched_state_text(expected)));
+  end
+endtask
+
+function automatic sched_state_t sched_idle_state();
+  sched_state_t state;
+  state.total = 0;
+  state.waiting = '0;
+  state.running = '0;
+  state.refused = 4'(sched_refused_mask());
+  return state;
+endfunction
+
+// STATUS POLLS
+// SCHED_STATUS read over APB at random times while the runs go on, each
+// compared afterwards with the model in its access cycle.
+longint sp_cycle[$];
+logic [31:0] sp_word[$];
+bit sp_polling = 1'b0;
+
+task automatic sched_poll(int spacing);
+  logic [31:0] word;
+  logic slverr;
+  sp_cycle.delete();
+  sp_word.delete();
+  sp_polling = 1'b1;
+  while (sp_polling) begin
+    apb_read(SC_STATUS_ADDR, word, slverr);
+    sp_cycle.push_back(apb_done_cycle);
+    sp_word.push_back(word);
+    wait_cycles($urandom_range(spacing, 1));
+  end
+endtask
+
+function automatic void sched_check_polls(string label);
+  sched_state_t seen;
+  sched_state_t expected;
+  int errors;
+  errors = 0;
+  foreach (sp_cycle[i]) begin
+    seen = sched_decode_apb(sp_word[i]);
+    expected = sched_decode_model(sched_status_at(sp_cycle[i]), int'(seen.refused));
+    if (!sched_state_equal(seen, expected)) begin
+      errors++;
+      if (errors <= SC_PRINTS) begin
+        tb_error($sformatf("%s: SCHED_STATUS in cycle %0d is %s, the model has %s", label,
+                           sp_cycle[i], sched_state_text(seen), sched_state_text(expected)));
+      end
+    end
+  end
+  $display("%s: %0d status polls, %0d differ from the model", label, sp_cycle.size(), errors);
+endfunction
