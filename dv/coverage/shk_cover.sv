@@ -11,10 +11,12 @@ module shk_top_cover
     input logic i_tck,
     input logic i_tms,
     input logic i_tdi,
+    input logic [NUM_NODES-1:0] o_core_shift_en,
     input logic [NUM_NODES-1:0] o_core_capture_req,
     input logic [NUM_NODES-1:0] i_core_capture_ack,
     input logic [NUM_MEMS-1:0] i_sys_ce,
     input logic [NUM_MEMS-1:0] o_mem_ready,
+    input logic [NUM_MEMS-1:0] o_mem_ce,
     input logic o_otp_req,
     input logic o_otp_we,
     input logic i_otp_ready,
@@ -41,6 +43,8 @@ module shk_top_cover
 
   localparam logic [APB_ADDR_W-1:0] IST_STATUS = 12'h008;
   localparam logic [APB_ADDR_W-1:0] IRQ_STATUS = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] SCHED_STATUS = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] SCHED_CTRL = 12'h06C;
 
   // TAP CONTROLLER OF IEEE 1149.1, FOLLOWED FROM THE PINS
   typedef enum logic [3:0] {
@@ -171,6 +175,25 @@ module shk_top_cover
   cover property (@(posedge clk) disable iff (!i_rst_n)
                   apb_done && i_apb_pwrite && i_apb_paddr == IRQ_STATUS && i_apb_pwdata[0] &&
                   i_axi_bvalid && o_axi_bready);
+
+  // SCHEDULER
+  logic sched_read;
+
+  assign sched_read = apb_done && !i_apb_pwrite && i_apb_paddr == SCHED_STATUS && !o_apb_pslverr;
+
+  cover_sched_waiting :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  sched_read && o_apb_prdata[19:16] != '0 && o_apb_prdata[23:20] != '0);
+  cover_sched_refused_controller :
+  cover property (@(posedge clk) disable iff (!i_rst_n) sched_read && o_apb_prdata[26:24] != '0);
+  cover_sched_refused_lbist :
+  cover property (@(posedge clk) disable iff (!i_rst_n) sched_read && o_apb_prdata[27]);
+  cover_sched_cancel_apb :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  apb_done && i_apb_pwrite && i_apb_paddr == SCHED_CTRL && i_apb_pwdata[0]);
+  cover_sched_lbist_with_march :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  o_core_shift_en != '0 && (o_mem_ce & ~o_mem_ready) != '0);
 
   // CHANGE OF MASTER BY A RELOCK
   cover_chain_reload_relock :
