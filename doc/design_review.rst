@@ -368,3 +368,64 @@ a run that ends early always shows an overrun. The node's own assertions
 failed on a request held without an acknowledge while its configuration was
 shifted, which the specification allows, so they are off while its
 configuration SIB is open.
+
+Review of the fail-bitmap upload, the scheduler and the bus segments
+--------------------------------------------------------------------
+
+The plan for release 1.2 was reviewed before its design, with the released
+specification beside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 32 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+   * - P1
+     - high
+     - A controller checked each group's weight only when the group came up.
+       With group 1 over the budget, the run stopped after group 0 and
+       reported ``done``, and group 1's memories, never tested, read as
+       clean. A logic BIST start that was refused after it had been accepted
+       had already cleared its status and signatures.
+     - Every weight is checked at the start. The controller checks its eight
+       groups in eight cycles while it reads busy, and an oversize start is
+       refused as a release 1.1 refusal is, with its bit in the scheduler's
+       ``refused`` mask. The logic BIST checks its weight with its other
+       refusal reasons.
+     - ``sched_oversize`` (a controller with its second group over the
+       budget and a logic BIST run over it: refused, status, fail bits,
+       signatures and memories unchanged, no access)
+   * - P2
+     - medium
+     - A log-only group whose FIFO filled held its weight for as long as
+       nobody popped the log. A logic BIST start behind it waited busy and
+       owned its cores, and only ``i_rst_n`` could end it.
+     - A cancel, from the scheduler's status segment or ``SCHED_CTRL``,
+       withdraws a waiting logic BIST request. The run ends refused and
+       returns its cores. The progress bound is stated on the condition that
+       granted groups drain.
+     - ``sched_cancel`` (the cancel behind a held group, then a node test of
+       the returned cores and the drained March)
+   * - P3
+     - low
+     - One Update-DR that starts three controllers and the logic BIST makes
+       four requests in one cycle. With one grant a cycle the last one waits
+       longer than the plan's two cycles.
+     - The specification states the grant cycles ``u + 11`` to ``u + 14``,
+       which still keep a March C- group within ``10 N + 64``.
+     - ``sched_four`` (each grant against the TAP's Update-DR, March C- per
+       group within ``10 N + 64``)
+   * - P4
+     - low
+     - From the released per-bit costs the scheduler comes to about 1,000
+       cells and the block to about 90,000, which does not fit the released
+       die at the utilization that hold repair needs. The plan still gave
+       65,000.
+     - The estimates are 1,000 cells for the scheduler and about 90,000 for
+       the block, and the die is sized for about 128,000 cells after hold
+       repair.
+     - ``make synth`` and ``make pnr``

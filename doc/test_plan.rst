@@ -8,8 +8,8 @@ from the C reference model over DPI-C, written from the specification alone:
 the stream predictor, the March simulator, the analysis engine model, the
 exhaustive spare allocator, the fuse record encoder and decoder, the logic
 BIST's PRPG, phase shifter and MISRs over a copy of the cores with the same
-capture function, and PRESENT-128. The analysis engine also has a testbench
-of its own.
+capture function, PRESENT-128, and the scheduler's grants, running total
+and refusals. The analysis engine also has a testbench of its own.
 
 Tests run on fixed seeds with ``make test``. The lists under ``dv/tests`` name
 every test, its seeds and its build options. Entries marked ``table=default``
@@ -94,9 +94,38 @@ Tests
        ``auth_chain_reload`` (relock and TRST part-way through a chain scan),
        ``auth_resets``, ``auth_secrecy`` (one session under two keys),
        ``auth_build_off``, ``auth_gate``
+   * - Power-budgeted scheduler
+     - ``sched_build`` (build bit, slots 85 and 86, idle status and an
+       ignored cancel, a March and a logic BIST from one Update-DR, also with
+       ``SCHED_EN`` = 0), ``sched_enable_off`` (weights over a budget of 1
+       with ``enable`` 0: no check, grants at once, the release 1.1 cycle
+       counts and run-time formula, ``running`` and ``total`` polled),
+       ``sched_binding`` (three controllers with several groups and a logic
+       BIST under a budget that binds, light requests held behind a heavy
+       one, status polled), ``sched_four`` (four requests in one cycle under
+       a budget that never binds), ``sched_oversize`` (a controller whose
+       second group is over the budget and a logic BIST run over it, refused
+       with nothing else changed, then weights of 0 under a budget of 0),
+       ``sched_cancel`` (a waiting logic BIST cancelled behind a held
+       log-only group, WAIT_DONE after the cancel, a node test of the
+       returned cores), ``sched_keyon`` (a sequencer program that starts
+       every controller and the logic BIST, two at a time, with WAIT_DONE),
+       ``sched_resets`` (``i_trst_n`` and ``i_rst_n`` while a request waits
+       and in the cycle of its grant, with a scan and an APB read in the
+       first cycle after each)
    * - Reset from unknown state
      - ``gate_reset_x`` (every control output known after reset, also run
        on the netlist by ``make gate``)
+
+The scheduler tests also watch the ports. Each March group is counted with
+the weight of its enabled collars from two cycles before its first macro
+access (``o_mem_ce`` with ``o_mem_ready`` low) to one cycle after its last,
+and a logic BIST run with the weight of its cores from its first to its last
+``o_core_shift_en``. The sum must stay within the budget in every cycle.
+Grants are taken as two cycles before a group's first access and one before a
+run's first shift. They must follow the order of the requests, and they must
+equal the model's grant cycles when the model is given each group's span and
+each run's length.
 
 Formal
 ------
@@ -371,3 +400,13 @@ reads them from ``IST_STATUS``.
        ``i_auth_nonce_valid`` already high
    * - ``cover_chain_reload_relock``
      - a relock closes the open chain SIB, so the fuse load restarts
+   * - ``cover_sched_waiting``
+     - a ``SCHED_STATUS`` read shows a waiting request beside a running one
+   * - ``cover_sched_refused_controller``
+     - a ``SCHED_STATUS`` read shows a controller refused for weight
+   * - ``cover_sched_refused_lbist``
+     - a ``SCHED_STATUS`` read shows the logic BIST refused for weight
+   * - ``cover_sched_cancel_apb``
+     - a write of 1 to ``SCHED_CTRL.cancel``
+   * - ``cover_sched_lbist_with_march``
+     - a core shifts in the same cycle as a March access
