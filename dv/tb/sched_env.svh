@@ -547,24 +547,18 @@ function automatic sched_state_t sched_idle_state();
 endfunction
 
 // STATUS POLLS
-// SCHED_STATUS read over APB at random times while the runs go on, each
-// compared afterwards with the model in its access cycle.
+// SCHED_STATUS read over APB while the runs go on, each compared afterwards
+// with the model in its access cycle.
 longint sp_cycle[$];
 logic [31:0] sp_word[$];
-bit sp_polling = 1'b0;
 
-task automatic sched_poll(int spacing);
+task automatic sched_poll_once();
   logic [31:0] word;
   logic slverr;
-  sp_cycle.delete();
-  sp_word.delete();
-  sp_polling = 1'b1;
-  while (sp_polling) begin
-    apb_read(SC_STATUS_ADDR, word, slverr);
-    sp_cycle.push_back(apb_done_cycle);
-    sp_word.push_back(word);
-    wait_cycles($urandom_range(spacing, 1));
-  end
+  apb_read(SC_STATUS_ADDR, word, slverr);
+  if (slverr !== 1'b0) tb_error($sformatf("SCHED_STATUS read: pslverr %b", slverr));
+  sp_cycle.push_back(apb_done_cycle);
+  sp_word.push_back(word);
 endtask
 
 function automatic void sched_check_polls(string label);
@@ -574,7 +568,8 @@ function automatic void sched_check_polls(string label);
   errors = 0;
   foreach (sp_cycle[i]) begin
     seen = sched_decode_apb(sp_word[i]);
-    expected = sched_decode_model(sched_status_at(sp_cycle[i]), int'(seen.refused));
+    expected = sched_decode_model(SCHED_EN ? sched_status_at(sp_cycle[i]) : 0,
+                                  SCHED_EN ? sched_refused_mask() : 0);
     if (!sched_state_equal(seen, expected)) begin
       errors++;
       if (errors <= SC_PRINTS) begin

@@ -8,6 +8,8 @@ task automatic sched_prepare();
   count_check = 1'b0;
   sched_plan_reset();
   sched_reset();
+  sp_cycle.delete();
+  sp_word.delete();
 endtask
 
 localparam logic [3:0] SC_LBIST_BIT = 4'b1000;
@@ -48,6 +50,8 @@ task automatic sched_do_start();
   slots.push_back(SCHED_STATUS_SLOT);
   net_open(slots);
 
+  sp_cycle.delete();
+  sp_word.delete();
   sched_monitor_begin(sc_started[SCHED_LBIST] ? lb_setup.cores : '0);
   wvalues = net_shift_back_values();
   for (int c = 0; c < CONTROLLERS; c++) begin
@@ -73,15 +77,44 @@ task automatic sched_do_start();
   if (sc_started[2:0] != '0) net_chain_locked = 1'b1;
 endtask
 
+// Empties a fail log over APB until the controller is idle and the log
+// empty, reading SCHED_STATUS between the pops. The final controller status
+// comes from its status segment.
+task automatic sched_drain(int c);
+  logic [31:0] word;
+  logic [31:0] status;
+  logic [26:0] record;
+  int slots[$];
+  forever begin
+    sched_poll_once();
+    reg_read("FAILLOG_HEAD", word, c);
+    if (reg_get(word, "FAILLOG_HEAD.valid") == 1) begin
+      record = 27'(reg_get(word, "FAILLOG_HEAD.record"));
+      got_records[SLOTS_PER_CONTROLLER*c+int'(record[26:24])].push_back(int'(record));
+      reg_write("FAILLOG_POP", reg_put("FAILLOG_POP.pop", 1), c);
+      continue;
+    end
+    reg_read("BIST_STATUS", status, c);
+    if (reg_get(status, "BIST_STATUS.busy") == 1) begin
+      wait_cycles($urandom_range(12, 1));
+      continue;
+    end
+    reg_read("FAILLOG_HEAD", word, c);
+    if (reg_get(word, "FAILLOG_HEAD.valid") == 1) continue;
+    break;
+  end
+  slots = '{ctrl_status_slot(c)};
+  net_open(slots);
+  seg_read(ctrl_status_slot(c), run_status[c]);
+  net_chain_locked = 1'b0;
+endtask
+
 // Drains every started controller, checks its run against the March
 // simulator, then the logic BIST run against its model.
 task automatic sched_do_finish(bit march_budget);
-  int slots[$];
   for (int c = 0; c < CONTROLLERS; c++) begin
     if (!sc_started[c]) continue;
-    slots = '{ctrl_status_slot(c), fifo_status_slot(c)};
-    net_open(slots);
-    do_drain(c, 1'b0);
+    sched_drain(c);
     do_check(c, march_budget);
   end
   if (sc_started[SCHED_LBIST]) lbist_do_finish();
@@ -148,31 +181,22 @@ task automatic sched_check_all(string label, logic [3:0] started);
   sched_monitor_weight(label);
   sched_monitor_order(label, started, update + (sc_enable ? 10 : 2));
   sched_compare_model(label, started, update);
+  sched_check_polls(label);
   sched_expect_apb(sched_idle_state(), {label, ", at the end"});
 endtask
+
+function automatic slot_flags_t sched_slot_flags(int slots[$]);
+  slot_flags_t flags;
+  foreach (flags[s]) flags[s] = 1'b0;
+  foreach (slots[i]) flags[slots[i]] = 1'b1;
+  return flags;
+endfunction
 
 // Configuration helpers
 task automatic sched_collar(int m, int group, int weight);
   plan_enable[m] = 1'b1;
   plan_group[m] = group;
   sc_collar_weight[m] = weight;
-endtask
-
-bit sp_running = 1'b0;
-
-task automatic sched_poll_stop();
-  sp_polling = 1'b0;
-  wait (!sp_running);
-endtask
-
-task automatic sched_poll_start(int spacing);
-  sp_running = 1'b1;
-  fork
-    begin
-      sched_poll(spacing);
-      sp_running = 1'b0;
-    end
-  join_none
 endtask
 
 // BUILD
@@ -207,6 +231,7 @@ task automatic test_sched_build();
   sched_collar(4, 1, 9);
   sc_core_weight[0] = 9;
   mem_configure(0);
+  if (SCHED_EN) sched_configure();
   sched_start(4'b1001);
   sched_finish();
   sched_check_all("release 1.1 start", 4'b1001);
@@ -235,12 +260,9 @@ task automatic test_sched_enable_off();
   sc_budget = 1;
   sc_enable = 1'b0;
   sched_configure();
-  sched_poll_start(40);
   sched_start(4'b1111);
   sched_finish();
-  sched_poll_stop();
   sched_check_all("enable 0", 4'b1111);
-  sched_check_polls("enable 0");
 endtask
 
 // BUDGET THAT BINDS
@@ -271,12 +293,9 @@ task automatic test_sched_binding();
   sc_budget = 10;
   sc_enable = 1'b1;
   sched_configure();
-  sched_poll_start(50);
   sched_start(4'b1111);
   sched_finish();
-  sched_poll_stop();
   sched_check_all("binding budget", 4'b1111);
-  sched_check_polls("binding budget");
   if (sm_heavy_waits == 0) tb_error("no light request waited behind a heavier one");
   if (sched_max_total() != sc_budget) begin
     tb_error($sformatf("the budget never filled: largest total %0d", sched_max_total()));
@@ -342,6 +361,18 @@ task automatic sched_probe_check(longint offset0, longint offset1, int c);
                slverr);
 endtask
 
+// o_mem_ready of every memory over the cycles after the next Update-DR
+task automatic sched_watch_ready(int cycles, output logic [NUM_MEMS-1:0] seen);
+  longint start_edge;
+  start_edge = lb_update_edge;
+  seen = '1;
+  wait (lb_update_edge != start_edge);
+  repeat (cycles) begin
+    @(posedge clk);
+    seen &= o_mem_ready;
+  end
+endtask
+
 task automatic test_sched_oversize();
   logic [1023:0] status_before;
   logic [1023:0] status_after;
@@ -386,17 +417,10 @@ task automatic test_sched_oversize();
   mem_seg_read(ctrl_status_slot(0), status_before);
   apb_write(12'h014, 32'hF, slverr);
   sched_monitor_begin('0);
-  ready_seen = '1;
   fork
     sched_probe_check(sc_update_delay + 4, sc_update_delay + 12, 0);
     mem_seg_rw(ctrl_status_slot(0), 1024'(1) << CTRL_START, status_after);
-    begin
-      wait_cycles(2);
-      repeat (60 * tck_half + 400) begin
-        @(posedge clk);
-        ready_seen &= o_mem_ready;
-      end
-    end
+    sched_watch_ready(40, ready_seen);
   join
   sm_on = 1'b0;
   if (sched_controller_start(0) != 1) tb_error("the model accepts the oversize start");
@@ -437,16 +461,13 @@ task automatic test_sched_oversize();
   net_open(slots);
   wvalues = net_shift_back_values();
   wvalues[LBIST_SIG_SLOT] = 1024'(pattern);
-  net_rw_all(wvalues, rvalues);
-  slots = '{LBIST_STATUS_SLOT};
-  net_open(slots);
+  net_scan(wvalues, sched_slot_flags('{LBIST_STATUS_SLOT}), rvalues);
   lbist_start_refused("a run over the budget");
   void'(sched_lbist_start(8'b0000_0011));
   slots = '{LBIST_SIG_SLOT};
   net_open(slots);
   wvalues = net_shift_back_values();
-  wvalues[LBIST_SIG_SLOT] = 1024'(pattern);
-  net_rw_all(wvalues, rvalues);
+  net_scan(wvalues, sched_slot_flags(slots), rvalues);
   if (rvalues[LBIST_SIG_SLOT][255:0] !== pattern) begin
     tb_error($sformatf("signatures %h after the refused start, %h written",
                        rvalues[LBIST_SIG_SLOT][255:0], pattern));
@@ -731,9 +752,7 @@ task automatic test_sched_keyon();
   lbist_check_trace();
   lbist_check_chains(lb_setup.cores);
   for (int c = 0; c < CONTROLLERS; c++) begin
-    slots = '{ctrl_status_slot(c), fifo_status_slot(c)};
-    mem_open(slots);
-    mem_drain(c);
+    sched_drain(c);
     mem_check_run(c, 1'b1);
   end
   sched_check_all("key-on program", 4'b1111);
