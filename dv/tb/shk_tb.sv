@@ -225,6 +225,7 @@ module shk_tb
   `include "gate_tests.svh"
   `include "lbist_tests.svh"
   `include "auth_tests.svh"
+  `include "sched_bringup_tests.svh"
   // The scheduler environment reads the memory tests' plan, so it comes after them.
   `include "sched_env.svh"
   `include "sched_tests.svh"
@@ -281,6 +282,7 @@ module shk_tb
     if (!found) run_fuse_test(name, found);
     if (!found) run_ist_test(name, found);
     if (!found) run_gate_test(name, found);
+    if (!found) run_sched_bringup_test(name, found);
     if (!found) begin
       group_test = name;
       lbist_go = 1'b1;
