@@ -173,11 +173,12 @@ function automatic void sched_check_update(string label, longint update);
 endfunction
 
 // Every check of a finished scenario: the budget at the ports, arrival
-// order, the model's grant cycles and the idle status.
-task automatic sched_check_all(string label, logic [3:0] started);
+// order, the model's grant cycles and the idle status. A start from the TAP
+// also places the Update-DR against its TCK edge.
+task automatic sched_check_all(string label, logic [3:0] started, bit by_tap = 1'b1);
   longint update;
   update = sched_derive_update(started);
-  sched_check_update(label, update);
+  if (by_tap) sched_check_update(label, update);
   sched_monitor_weight(label);
   sched_monitor_order(label, started, update + (sc_enable ? 10 : 2));
   sched_compare_model(label, started, update);
@@ -614,6 +615,7 @@ task automatic test_sched_cancel();
   sched_finish(1'b0);
   sched_monitor_weight("cancel");
   sched_compare_cancel(cancel, lbist_update);
+  sched_check_polls("cancel");
   sched_expect_apb(sched_idle_state(), "after the drained March");
 endtask
 
@@ -755,7 +757,7 @@ task automatic test_sched_keyon();
     sched_drain(c);
     mem_check_run(c, 1'b1);
   end
-  sched_check_all("key-on program", 4'b1111);
+  sched_check_all("key-on program", 4'b1111, 1'b0);
   ist_finish_checks();
 endtask
 
