@@ -107,12 +107,13 @@ Tests
        second group is over the budget and a logic BIST run over it, refused
        with nothing else changed, then weights of 0 under a budget of 0),
        ``sched_cancel`` (a waiting logic BIST cancelled behind a held
-       log-only group, WAIT_DONE after the cancel, a node test of the
-       returned cores), ``sched_keyon`` (a sequencer program that starts
+       log-only group by APB and from the status segment, WAIT_DONE after the
+       cancel, a node test of the returned cores), ``sched_keyon`` (a sequencer program that starts
        every controller and the logic BIST, two at a time, with WAIT_DONE),
        ``sched_resets`` (``i_trst_n`` and ``i_rst_n`` while a request waits
        and in the cycle of its grant, with a scan and an APB read in the
-       first cycle after each)
+       first cycle after each, and a cancel acting in the cycle of the grant
+       and in the cycle before)
    * - Reset from unknown state
      - ``gate_reset_x`` (every control output known after reset, also run
        on the netlist by ``make gate``)

@@ -611,6 +611,28 @@ task automatic test_sched_cancel();
   node_apply();
   node_check = 1'b0;
 
+  // a second waiting run, cancelled from the status segment
+  for (int n = 2; n < 4; n++) lbist_core_setup(n, 3, 6, 1, 1);
+  lbist_use(nonzero_seed(), 3, 2, 10, 8'b0000_1100);
+  sm_cores = 8'b0000_1100;
+  lbist_start(1'b1);
+  void'(sched_lbist_start(8'b0000_1100));
+  wait_cycles(20);
+  sched_cancel_by_tap();
+  if (sc_state.waiting !== SC_LBIST_BIT) begin
+    tb_error($sformatf("the cancel scan captured %s", sched_state_text(sc_state)));
+  end
+  lb_tracing = 1'b0;
+  net_lbist_busy = 1'b0;
+  lbist_check_quiet();
+  lbist_read_status();
+  if (lb_state.busy !== 1'b0 || lb_state.done !== 1'b0 || lb_state.refused !== 1'b1) begin
+    tb_error($sformatf("logic BIST %s after a cancel from the status segment",
+                       lbist_state_text(lb_state)));
+  end
+  sched_expect_apb(expected, "after the cancel from the status segment");
+  sm_cores = '0;
+
   // the held group ends once its log is drained
   sched_finish(1'b0);
   sched_monitor_weight("cancel");
@@ -822,6 +844,8 @@ task automatic test_sched_resets();
   longint delay;
   longint grant;
   sched_state_t expected;
+  logic [31:0] word;
+  logic slverr;
 
   sched_prepare();
   sched_resets_setup();
@@ -861,6 +885,34 @@ task automatic test_sched_resets();
   sched_finish();
   sched_check_all("i_trst_n at the grant", 4'b1010);
   if (sm_lbist_grant() != grant) tb_error($sformatf("grant in %0d, expected %0d", sm_lbist_grant(), grant));
+
+  // A cancel that acts in the cycle of the grant has no effect, and one
+  // that acts in the cycle before ends the run.
+  sched_start(4'b1010);
+  wait (sm_first[1][0] >= 0);
+  grant = sm_first[1][0] + delay;
+  apb_transfer(1'b1, SC_CTRL_ADDR, 32'h1, grant - 1, word, slverr);
+  sched_finish();
+  sched_check_all("cancel at the grant", 4'b1010);
+  if (sm_lbist_grant() != grant) tb_error($sformatf("grant in %0d, expected %0d", sm_lbist_grant(), grant));
+
+  sched_start(4'b1010);
+  wait (sm_first[1][0] >= 0);
+  grant = sm_first[1][0] + delay;
+  apb_transfer(1'b1, SC_CTRL_ADDR, 32'h1, grant - 2, word, slverr);
+  wait_cycles(40);
+  lb_tracing = 1'b0;
+  net_lbist_busy = 1'b0;
+  lbist_check_quiet();
+  lbist_apb_status(lb_state);
+  if (lb_state.busy !== 1'b0 || lb_state.done !== 1'b0 || lb_state.refused !== 1'b1) begin
+    tb_error($sformatf("logic BIST %s after a cancel in the cycle before its grant",
+                       lbist_state_text(lb_state)));
+  end
+  sc_started[SCHED_LBIST] = 1'b0;
+  sched_finish();
+  sched_check_all("cancel before the grant", 4'b0010);
+  if (sm_lb_first >= 0) tb_error($sformatf("the cancelled run shifted in cycle %0d", sm_lb_first));
 
   // i_rst_n while the logic BIST waits
   sched_start(4'b1010);
