@@ -107,9 +107,12 @@ Tests
        second group is over the budget and a logic BIST run over it, refused
        with nothing else changed, then weights of 0 under a budget of 0),
        ``sched_cancel`` (a waiting logic BIST cancelled behind a held
-       log-only group by APB and from the status segment, WAIT_DONE after the
-       cancel, a node test of the returned cores), ``sched_keyon`` (a sequencer program that starts
-       every controller and the logic BIST, two at a time, with WAIT_DONE),
+       log-only group by APB and from the status segment, an oversize start
+       beside the waiting request, WAIT_DONE after the cancel, a node test of
+       the returned cores), ``sched_keyon`` (a sequencer program that starts
+       every controller and the logic BIST, two at a time, with WAIT_DONE,
+       then a WAIT_DONE right after a start, which must not pass during the
+       start check),
        ``sched_resets`` (``i_trst_n`` and ``i_rst_n`` while a request waits
        and in the cycle of its grant, with a scan and an APB read in the
        first cycle after each, and a cancel acting in the cycle of the grant

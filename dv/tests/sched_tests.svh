@@ -518,6 +518,8 @@ endtask
 // a node test on them passes. The March then ends once its log is drained.
 task automatic test_sched_cancel();
   logic [31:0] word;
+  logic [1023:0] status;
+  int slots[$];
   logic slverr;
   sched_state_t expected;
   longint cancel;
@@ -533,6 +535,8 @@ task automatic test_sched_cancel();
   sched_collar(0, 0, 5);
   mem_fault(0, FAULT_IO, 0, 1, 1);
   mem_configure(0);
+  sched_collar(8, 0, 9);
+  mem_configure(1);
   sc_core_weight[2] = 2;
   sc_core_weight[3] = 2;
   sc_budget = 8;
@@ -561,6 +565,20 @@ task automatic test_sched_cancel();
   expected.running = 4'b0001;
   expected.refused = 4'(sched_refused_mask());
   sched_expect_apb(expected, "a logic BIST run behind a held group");
+
+  // an oversize start of controller 1 leaves the waiting request as it was
+  slots = '{ctrl_status_slot(1)};
+  net_open(slots);
+  seg_rw(ctrl_status_slot(1), 1024'(1) << CTRL_START, status);
+  if (sched_controller_start(1) != 1) tb_error("the model accepts controller 1's start");
+  wait_cycles(20);
+  seg_read(ctrl_status_slot(1), status);
+  if (status[CTRL_REFUSED] !== 1'b1 || status[CTRL_BUSY] !== 1'b0) begin
+    tb_error($sformatf("controller 1 status %h after an oversize start", status[14:0]));
+  end
+  net_close();
+  expected.refused = 4'(sched_refused_mask());
+  sched_expect_apb(expected, "a refused start beside the waiting logic BIST");
   lbist_apb_status(lb_state);
   if (lb_state.busy !== 1'b1 || lb_state.done !== 1'b0) begin
     tb_error($sformatf("waiting logic BIST %s", lbist_state_text(lb_state)));
@@ -674,6 +692,7 @@ task automatic test_sched_keyon();
   seg_array_t wvalues;
   seg_array_t rvalues;
   int scan;
+  int wait_command;
   int end_command;
   int slots[$];
   logic [31:0] word;
@@ -780,6 +799,28 @@ task automatic test_sched_keyon();
     mem_check_run(c, 1'b1);
   end
   sched_check_all("key-on program", 4'b1111, 1'b0);
+
+  // A WAIT_DONE right after a start, with done still set from the run
+  // before, times out: busy is 1 through the start check and the run.
+  ist_program_reset();
+  void'(ist_put_open('{ctrl_status_slot(0)}, 1'b0));
+  wvalues = zero_values();
+  wvalues[ctrl_status_slot(0)] = 1024'(1) << CTRL_START;
+  void'(ist_put_access(wvalues, 1'b0));
+  wait_command = ist_put_wait_done(1, 4);
+  void'(ist_put_end());
+  if (march_run(0) < 0) tb_error("March simulator refused controller 0's run");
+  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+    mem_model_clear_log(j);
+    got_records[j].delete();
+  end
+  void'(sched_controller_start(0));
+  tap_ir(IR_BYPASS);
+  ist_run(32'h0062_0000, 32'h0063_0000);
+  ist_check_end(4, wait_command, 0);
+  sched_drain(0);
+  mem_check_run(0, 1'b1);
+  reg_write("IRQ_STATUS", 32'hF);
   ist_finish_checks();
 endtask
 
