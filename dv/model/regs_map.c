@@ -45,6 +45,12 @@ static const reg_entry_t registers[] = {
 #ifdef SHK_AUTH_CTRL_OFFSET
     SINGLE(AUTH_CTRL),
 #endif
+#ifdef SHK_SCHED_STATUS_OFFSET
+    SINGLE(SCHED_STATUS),
+#endif
+#ifdef SHK_SCHED_CTRL_OFFSET
+    SINGLE(SCHED_CTRL),
+#endif
     ARRAY(REPAIR_STATUS, SHK_NUM_MEMS),
     ARRAY(FAILLOG_HEAD, SHK_NUM_CTRLS),
     ARRAY(FAILLOG_POP, SHK_NUM_CTRLS),
@@ -59,6 +65,9 @@ static const field_entry_t fields[] = {
 #endif
 #ifdef SHK_BUILD_AUTH_EN_SHIFT
     FIELD("BUILD.auth_en", SHK_BUILD_AUTH_EN),
+#endif
+#ifdef SHK_BUILD_SCHED_EN_SHIFT
+    FIELD("BUILD.sched_en", SHK_BUILD_SCHED_EN),
 #endif
     FIELD("BUILD.latency", SHK_BUILD_LATENCY),
     FIELD("IST_CTRL.start", SHK_IST_CTRL_START),
@@ -115,6 +124,15 @@ static const field_entry_t fields[] = {
 #endif
 #ifdef SHK_AUTH_CTRL_RELOCK_SHIFT
     FIELD("AUTH_CTRL.relock", SHK_AUTH_CTRL_RELOCK),
+#endif
+#ifdef SHK_SCHED_STATUS_TOTAL_SHIFT
+    FIELD("SCHED_STATUS.total", SHK_SCHED_STATUS_TOTAL),
+    FIELD("SCHED_STATUS.waiting", SHK_SCHED_STATUS_WAITING),
+    FIELD("SCHED_STATUS.running", SHK_SCHED_STATUS_RUNNING),
+    FIELD("SCHED_STATUS.refused", SHK_SCHED_STATUS_REFUSED),
+#endif
+#ifdef SHK_SCHED_CTRL_CANCEL_SHIFT
+    FIELD("SCHED_CTRL.cancel", SHK_SCHED_CTRL_CANCEL),
 #endif
     FIELD("REPAIR_STATUS.status", SHK_REPAIR_STATUS_STATUS),
     FIELD("REPAIR_STATUS.changed", SHK_REPAIR_STATUS_CHANGED),

@@ -772,6 +772,8 @@ function automatic void spec_registers(output spec_reg_t regs[$]);
       '{"LBIST_STATUS", 1, 'h044, 0},
       '{"AUTH_STATUS", 1, 'h048, 0},
       '{"AUTH_CTRL", 1, 'h04C, 0},
+      '{"SCHED_STATUS", 1, 'h068, 0},
+      '{"SCHED_CTRL", 1, 'h06C, 0},
       '{"REPAIR_STATUS", 24, 'h080, 4},
       '{"FAILLOG_HEAD", 3, 'h100, 8},
       '{"FAILLOG_POP", 3, 'h104, 8}
@@ -785,6 +787,7 @@ function automatic void spec_fields(output spec_field_t fields[$]);
       '{"BUILD.compare_en", 2, 1},
       '{"BUILD.lbist_en", 3, 1},
       '{"BUILD.auth_en", 4, 1},
+      '{"BUILD.sched_en", 6, 1},
       '{"BUILD.latency", 8, 8},
       '{"IST_CTRL.start", 0, 1},
       '{"IST_CTRL.lock", 1, 1},
@@ -830,6 +833,11 @@ function automatic void spec_fields(output spec_field_t fields[$]);
       '{"AUTH_STATUS.failures", 2, 2},
       '{"AUTH_STATUS.ready", 4, 1},
       '{"AUTH_CTRL.relock", 0, 1},
+      '{"SCHED_STATUS.total", 0, 9},
+      '{"SCHED_STATUS.waiting", 16, 4},
+      '{"SCHED_STATUS.running", 20, 4},
+      '{"SCHED_STATUS.refused", 24, 4},
+      '{"SCHED_CTRL.cancel", 0, 1},
       '{"REPAIR_STATUS.status", 0, 2},
       '{"REPAIR_STATUS.changed", 2, 1},
       '{"REPAIR_STATUS.unfused", 3, 1},
@@ -843,7 +851,7 @@ endfunction
 function automatic bit reg_read_only(string name);
   return name != "IST_CTRL" && name != "IST_PROG_ADDR" && name != "IST_RESULT_ADDR" &&
       name != "IRQ_STATUS" && name != "IRQ_ENABLE" && name != "FUSE_CMD" && name != "FAILLOG_POP" &&
-      name != "AUTH_CTRL";
+      name != "AUTH_CTRL" && name != "SCHED_CTRL";
 endfunction
 
 // The header against the specification's table
@@ -925,7 +933,8 @@ task automatic test_ist_regs();
   // reset values after the fuse load of a blank fuse
   reg_expect("BUILD", reg_put("BUILD.ist_en", IST_EN) | reg_put("BUILD.bira_en", BIRA_EN) | reg_put(
              "BUILD.compare_en", COMPARE_EN) | reg_put("BUILD.lbist_en", LBIST_EN) | reg_put(
-             "BUILD.auth_en", AUTH_EN) | reg_put("BUILD.latency", spec_latency(0)));
+             "BUILD.auth_en", AUTH_EN) | reg_put("BUILD.sched_en", SCHED_EN) | reg_put(
+             "BUILD.latency", spec_latency(0)));
   reg_expect("IST_CTRL", 0);
   reg_expect("IST_STATUS", 0);
   reg_expect("IST_PROG_ADDR", 0);
@@ -940,6 +949,8 @@ task automatic test_ist_regs();
   reg_expect("LBIST_STATUS", 0);
   reg_expect("AUTH_STATUS", 0);
   reg_expect("AUTH_CTRL", 0);
+  reg_expect("SCHED_STATUS", 0);
+  reg_expect("SCHED_CTRL", 0);
   for (int m = 0; m < MEMORIES; m++) reg_expect("REPAIR_STATUS", 3, m);
   for (int c = 0; c < CONTROLLERS; c++) begin
     reg_expect("FAILLOG_HEAD", 0, c);
