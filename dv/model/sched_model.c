@@ -259,24 +259,15 @@ long long sched_grant_cycle(int requester, int job) {
   return requesters[requester].job[job].grant;
 }
 
-long long sched_request_cycle(int requester, int job) {
-  if (requester < 0 || requester >= SCHED_REQUESTERS || job < 0 || job >= SCHED_JOBS) return -1;
-  return requesters[requester].job[job].request;
-}
-
 int sched_grant_count(void) { return grant_count; }
 
 int sched_grant_requester(int index) {
   return index >= 0 && index < grant_count ? grants[index].requester : -1;
 }
 
-int sched_grant_job(int index) { return index >= 0 && index < grant_count ? grants[index].job : -1; }
-
 int sched_cancelled(void) { return cancelled; }
 
 int sched_max_total(void) { return max_total; }
-
-int sched_total(long long cycle) { return total_at(cycle); }
 
 /* Status fields in a cycle: bits 8:0 total, 12:9 waiting, 16:13 running.
  * The refused mask is kept by the start functions above. */

@@ -1,4 +1,4 @@
-// Scheduler environment: the C model, configuration, status and a port monitor of the running weight.
+// Scheduler environment with its C model, configuration, status reads and a port monitor of the running weight.
 
 // C MODEL
 import "DPI-C" function void sched_reset();
@@ -40,10 +40,6 @@ import "DPI-C" function longint sched_grant_cycle(
   input int requester,
   input int job
 );
-import "DPI-C" function longint sched_request_cycle(
-  input int requester,
-  input int job
-);
 import "DPI-C" function int sched_grant_count();
 import "DPI-C" function int sched_grant_requester(input int index);
 import "DPI-C" function int sched_cancelled();
@@ -53,8 +49,6 @@ import "DPI-C" function int sched_status_at(input longint cycle);
 // FIELDS
 localparam int SCHED_LBIST = 3;
 localparam int SCHED_REQUESTERS = 4;
-localparam int SC_CONFIG_BITS = 138;
-localparam int SC_STATUS_BITS = 22;
 localparam int SC_CANCEL = 0;
 localparam logic [11:0] SC_STATUS_ADDR = 12'h068;
 localparam logic [11:0] SC_CTRL_ADDR = 12'h06C;
@@ -455,15 +449,12 @@ typedef enum int {
 bit sc_pending = 1'b0;
 sched_op_t sc_op;
 sched_state_t sc_state;  // status as last read
-logic [SEG_MAX_BITS-1:0] sc_config_read;
 
 task automatic sched_do_configure();
   int slots[$];
-  logic [SEG_MAX_BITS-1:0] value;
   slots = '{SCHED_CONFIG_SLOT, SCHED_STATUS_SLOT};
   net_open(slots);
-  seg_rw(SCHED_CONFIG_SLOT, sched_config_value(), value);
-  sc_config_read = value;
+  seg_write(SCHED_CONFIG_SLOT, sched_config_value());
   net_close();
 endtask
 

@@ -21,7 +21,6 @@ localparam logic [3:0] SC_LBIST_BIT = 4'b1000;
 logic [3:0] sc_started;
 bit sc_lbist_accept = 1'b1;
 longint sc_update_edge;
-logic [1023:0] sc_start_status[SCHED_REQUESTERS];
 
 task automatic sched_do_start();
   int slots[$];
@@ -63,7 +62,6 @@ task automatic sched_do_start();
   lb_start_edge  = lb_update_edge;
   for (int c = 0; c < CONTROLLERS; c++) begin
     if (!sc_started[c]) continue;
-    sc_start_status[c] = rvalues[ctrl_status_slot(c)];
     if (rvalues[ctrl_status_slot(c)][CTRL_BUSY] !== 1'b0) begin
       tb_error($sformatf("controller %0d busy before its start", c));
     end
