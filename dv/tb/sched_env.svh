@@ -1,4 +1,4 @@
-// Scheduler environment with its C model, configuration, status reads and a port monitor of the running weight.
+// Scheduler environment with its C model, status reads and port monitor.
 
 // C MODEL
 import "DPI-C" function void sched_reset();
