@@ -300,6 +300,7 @@ function automatic void sched_monitor_order(string label, logic [3:0] started,
   sm_request_t requests[$];
   sm_request_t a;
   sm_request_t b;
+  longint hold;
   sm_requests(started, first_request, requests);
   requests.sort() with (item.request * 8 + item.requester);
   for (int i = 0; i < requests.size(); i++) begin
@@ -316,6 +317,23 @@ function automatic void sched_monitor_order(string label, logic [3:0] started,
                            label, sm_name(b.requester, b.group), b.request, b.grant,
                            sm_name(a.requester, a.group), a.request, a.grant));
       end
+    end
+  end
+  // the progress bound: with every grant released within D cycles, a
+  // request is granted within 3 D + 1 cycles
+  hold = sm_lb_first < 0 ? 0 : sm_lb_last - sm_lb_first + 2;
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    for (int g = 0; g < 8; g++) begin
+      if (sm_last[c][g] >= 0 && sm_last[c][g] - sm_first[c][g] + 4 > hold) begin
+        hold = sm_last[c][g] - sm_first[c][g] + 4;
+      end
+    end
+  end
+  foreach (requests[i]) begin
+    if (sc_enable && requests[i].grant >= 0 && requests[i].grant - requests[i].request > 3 * hold + 1) begin
+      tb_error($sformatf("%s: %s waited %0d cycles, over 3 D + 1 with D = %0d", label,
+                         sm_name(requests[i].requester, requests[i].group),
+                         requests[i].grant - requests[i].request, hold));
     end
   end
   foreach (requests[i]) begin
