@@ -330,7 +330,8 @@ function automatic void sched_monitor_order(string label, logic [3:0] started,
     end
   end
   foreach (requests[i]) begin
-    if (sc_enable && requests[i].grant >= 0 && requests[i].grant - requests[i].request > 3 * hold + 1) begin
+    if (sc_enable && requests[i].grant >= 0 &&
+        requests[i].grant - requests[i].request > 3 * hold + 1) begin
       tb_error($sformatf("%s: %s waited %0d cycles, over 3 D + 1 with D = %0d", label,
                          sm_name(requests[i].requester, requests[i].group),
                          requests[i].grant - requests[i].request, hold));
