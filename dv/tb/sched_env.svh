@@ -82,7 +82,7 @@ endfunction
 
 function automatic sched_state_t sched_decode_segment(logic [SEG_MAX_BITS-1:0] value);
   sched_state_t state;
-  state.total = int'(value[9:1]);
+  state.total   = int'(value[9:1]);
   state.waiting = value[13:10];
   state.running = value[17:14];
   state.refused = value[21:18];
@@ -91,7 +91,7 @@ endfunction
 
 function automatic sched_state_t sched_decode_apb(logic [31:0] word);
   sched_state_t state;
-  state.total = int'(word[8:0]);
+  state.total   = int'(word[8:0]);
   state.waiting = word[19:16];
   state.running = word[23:20];
   state.refused = word[27:24];
@@ -101,7 +101,7 @@ endfunction
 // The model's status has total, waiting and running, the mask comes apart.
 function automatic sched_state_t sched_decode_model(int value, int refused);
   sched_state_t state;
-  state.total = value & 9'h1FF;
+  state.total   = value & 9'h1FF;
   state.waiting = 4'(value >> 9);
   state.running = 4'(value >> 13);
   state.refused = 4'(refused);
@@ -109,8 +109,13 @@ function automatic sched_state_t sched_decode_model(int value, int refused);
 endfunction
 
 function automatic string sched_state_text(sched_state_t state);
-  return $sformatf("total %0d waiting %b running %b refused %b", state.total, state.waiting,
-                   state.running, state.refused);
+  return $sformatf(
+      "total %0d waiting %b running %b refused %b",
+      state.total,
+      state.waiting,
+      state.running,
+      state.refused
+  );
 endfunction
 
 function automatic bit sched_state_equal(sched_state_t a, sched_state_t b);
@@ -226,14 +231,14 @@ function automatic void sm_requests(logic [3:0] started, longint first_request,
     for (int g = 0; g < 8; g++) begin
       if (!sm_collar_used(c, g)) continue;
       requests.push_back('{c, g, previous_last < 0 ? first_request : previous_last + 1,
-                           sm_group_grant(c, g), sm_group_weight(c, g)});
+                         sm_group_grant(c, g), sm_group_weight(c, g)});
       if (sm_last[c][g] < 0) break;
       previous_last = sm_last[c][g];
     end
   end
   if (started[SCHED_LBIST]) begin
     requests.push_back('{SCHED_LBIST, 0, first_request, sm_lbist_grant(),
-                         sched_plan_core_weight(sm_cores)});
+                       sched_plan_core_weight(sm_cores)});
   end
 endfunction
 
@@ -285,8 +290,13 @@ function automatic void sched_monitor_weight(string label);
     foreach (starts[k]) if (starts[k] <= starts[i] && starts[i] <= ends[k]) sum += weights[k];
     if (sum > sm_max_weight) sm_max_weight = sum;
     if (sc_enable && sum > sc_budget) begin
-      tb_error($sformatf("%s: running weight %0d at the ports in cycle %0d, budget %0d", label,
-                         sum, starts[i], sc_budget));
+      tb_error($sformatf(
+               "%s: running weight %0d at the ports in cycle %0d, budget %0d",
+               label,
+               sum,
+               starts[i],
+               sc_budget
+               ));
     end
   end
   $display("%s: largest running weight at the ports %0d, budget %0d", label, sm_max_weight,
@@ -307,15 +317,33 @@ function automatic void sched_monitor_order(string label, logic [3:0] started,
     a = requests[i];
     if (a.grant < 0) continue;
     if (sc_enable && a.grant <= a.request) begin
-      tb_error($sformatf("%s: %s granted in cycle %0d, requested in %0d", label,
-                         sm_name(a.requester, a.group), a.grant, a.request));
+      tb_error($sformatf(
+               "%s: %s granted in cycle %0d, requested in %0d",
+               label,
+               sm_name(
+                   a.requester, a.group
+               ),
+               a.grant,
+               a.request
+               ));
     end
     for (int k = i + 1; k < requests.size(); k++) begin
       b = requests[k];
       if (b.grant >= 0 && b.grant <= a.grant && sc_enable) begin
-        tb_error($sformatf("%s: %s (request %0d) granted in %0d, not after %s (request %0d, grant %0d)",
-                           label, sm_name(b.requester, b.group), b.request, b.grant,
-                           sm_name(a.requester, a.group), a.request, a.grant));
+        tb_error($sformatf(
+                 "%s: %s (request %0d) granted in %0d, not after %s (request %0d, grant %0d)",
+                 label,
+                 sm_name(
+                     b.requester, b.group
+                 ),
+                 b.request,
+                 b.grant,
+                 sm_name(
+                     a.requester, a.group
+                 ),
+                 a.request,
+                 a.grant
+                 ));
       end
     end
   end
@@ -332,15 +360,21 @@ function automatic void sched_monitor_order(string label, logic [3:0] started,
   foreach (requests[i]) begin
     if (sc_enable && requests[i].grant >= 0 &&
         requests[i].grant - requests[i].request > 3 * hold + 1) begin
-      tb_error($sformatf("%s: %s waited %0d cycles, over 3 D + 1 with D = %0d", label,
-                         sm_name(requests[i].requester, requests[i].group),
-                         requests[i].grant - requests[i].request, hold));
+      tb_error($sformatf(
+               "%s: %s waited %0d cycles, over 3 D + 1 with D = %0d",
+               label,
+               sm_name(
+                   requests[i].requester, requests[i].group
+               ),
+               requests[i].grant - requests[i].request,
+               hold
+               ));
     end
   end
   foreach (requests[i]) begin
-    $display("%s: %s, weight %0d, request %0d, grant %0d", label,
-             sm_name(requests[i].requester, requests[i].group), requests[i].weight,
-             requests[i].request, requests[i].grant);
+    $display("%s: %s, weight %0d, request %0d, grant %0d", label, sm_name(requests[i].requester,
+                                                                          requests[i].group),
+             requests[i].weight, requests[i].request, requests[i].grant);
   end
 endfunction
 
@@ -389,8 +423,9 @@ function automatic void sched_compare_model(string label, logic [3:0] started, l
   end
   if (started[SCHED_LBIST]) begin
     sched_plan_request(SCHED_LBIST, update + (sc_enable ? 10 : 1));
-    void'(sched_plan_job(SCHED_LBIST, sched_lbist_weight(int'(sm_cores)),
-                         int'(lbist_run_end()) - 1));
+    void'(sched_plan_job(
+        SCHED_LBIST, sched_lbist_weight(int'(sm_cores)), int'(lbist_run_end()) - 1
+    ));
     if (sm_lb_last + 200 > limit) limit = sm_lb_last + 200;
   end
   if (cancel >= 0) begin
@@ -409,8 +444,14 @@ function automatic void sched_compare_model(string label, logic [3:0] started, l
       if (expected != seen) begin
         errors++;
         if (errors <= SC_PRINTS) begin
-          tb_error($sformatf("%s: controller %0d group %0d granted in cycle %0d, the model grants in %0d",
-                             label, c, g, seen, expected));
+          tb_error($sformatf(
+                   "%s: controller %0d group %0d granted in cycle %0d, the model grants in %0d",
+                   label,
+                   c,
+                   g,
+                   seen,
+                   expected
+                   ));
         end
       end
     end
@@ -419,8 +460,9 @@ function automatic void sched_compare_model(string label, logic [3:0] started, l
     expected = sched_grant_cycle(SCHED_LBIST, 0);
     seen = sm_lbist_grant();
     if (expected != seen) begin
-      tb_error($sformatf("%s: logic BIST granted in cycle %0d, the model grants in %0d", label,
-                         seen, expected));
+      tb_error($sformatf(
+               "%s: logic BIST granted in cycle %0d, the model grants in %0d", label, seen, expected
+               ));
     end
   end
 
@@ -446,14 +488,17 @@ function automatic void sched_compare_model(string label, logic [3:0] started, l
           (requests[k].request == requests[i].request &&
            requests[k].requester < requests[i].requester)) begin
         if (requests[k].weight > requests[i].weight && requests[i].request < requests[k].grant &&
-            (sched_status_at(requests[i].request + 1) & 9'h1FF) + requests[i].weight <= sc_budget) begin
+            (sched_status_at(
+                requests[i].request + 1
+            ) & 9'h1FF) + requests[i].weight <= sc_budget) begin
           sm_heavy_waits++;
         end
       end
     end
   end
-  $display("%s: grant order%s, model largest total %0d, %0d light requests held behind heavier ones",
-           label, order_model, sched_max_total(), sm_heavy_waits);
+  $display(
+      "%s: grant order%s, model largest total %0d, %0d light requests held behind heavier ones",
+      label, order_model, sched_max_total(), sm_heavy_waits);
 endfunction
 
 // SETUP AND STATUS ACCESS
@@ -525,7 +570,8 @@ task automatic sched_apb_status(output sched_state_t state, output logic [31:0] 
   logic slverr;
   apb_read(SC_STATUS_ADDR, word, slverr);
   if (slverr !== 1'b0) tb_error($sformatf("SCHED_STATUS read: pslverr %b", slverr));
-  if ((word & 32'hF000_FE00) !== '0) tb_error($sformatf("SCHED_STATUS %h: reserved bits set", word));
+  if ((word & 32'hF000_FE00) !== '0)
+    tb_error($sformatf("SCHED_STATUS %h: reserved bits set", word));
   state = sched_decode_apb(word);
 endtask
 
@@ -534,22 +580,38 @@ task automatic sched_expect_apb(sched_state_t expected, string when);
   logic [31:0] word;
   sched_apb_status(state, word);
   if (!sched_state_equal(state, expected)) begin
-    tb_error($sformatf("%s: SCHED_STATUS %s, expected %s", when, sched_state_text(state),
-                       sched_state_text(expected)));
+    tb_error($sformatf(
+             "%s: SCHED_STATUS %s, expected %s",
+             when,
+             sched_state_text(
+                 state
+             ),
+             sched_state_text(
+                 expected
+             )
+             ));
   end
 endtask
 
 task automatic sched_expect_segment(sched_state_t expected, string when);
   sched_read_status();
   if (!sched_state_equal(sc_state, expected)) begin
-    tb_error($sformatf("%s: scheduler status %s, expected %s", when, sched_state_text(sc_state),
-                       sched_state_text(expected)));
+    tb_error($sformatf(
+             "%s: scheduler status %s, expected %s",
+             when,
+             sched_state_text(
+                 sc_state
+             ),
+             sched_state_text(
+                 expected
+             )
+             ));
   end
 endtask
 
 function automatic sched_state_t sched_idle_state();
   sched_state_t state;
-  state.total = 0;
+  state.total   = 0;
   state.waiting = '0;
   state.running = '0;
   state.refused = 4'(sched_refused_mask());
@@ -583,8 +645,17 @@ function automatic void sched_check_polls(string label);
     if (!sched_state_equal(seen, expected)) begin
       errors++;
       if (errors <= SC_PRINTS) begin
-        tb_error($sformatf("%s: SCHED_STATUS in cycle %0d is %s, the model has %s", label,
-                           sp_cycle[i], sched_state_text(seen), sched_state_text(expected)));
+        tb_error($sformatf(
+                 "%s: SCHED_STATUS in cycle %0d is %s, the model has %s",
+                 label,
+                 sp_cycle[i],
+                 sched_state_text(
+                     seen
+                 ),
+                 sched_state_text(
+                     expected
+                 )
+                 ));
       end
     end
   end

@@ -165,8 +165,12 @@ function automatic void sched_check_update(string label, longint update);
   delay = update - sc_update_edge;
   if (sc_update_delay < 0) sc_update_delay = delay;
   if (delay < LB_UPDATE_MIN || delay > 2 * tck_half + LB_UPDATE_MIN + 1) begin
-    tb_error($sformatf("%s: the first grant places the Update-DR in cycle %0d, %0d cycles after its TCK edge",
-                       label, update, delay));
+    tb_error($sformatf(
+             "%s: the first grant places the Update-DR in cycle %0d, %0d cycles after its TCK edge",
+             label,
+             update,
+             delay
+             ));
   end
 endfunction
 
@@ -221,7 +225,8 @@ task automatic test_sched_build();
   apb_write(SC_CTRL_ADDR, 32'h1, slverr);
   if (slverr !== 1'b0) tb_error($sformatf("SCHED_CTRL write: pslverr %b", slverr));
   apb_read(SC_CTRL_ADDR, word, slverr);
-  if (word !== '0 || slverr !== 1'b0) tb_error($sformatf("SCHED_CTRL reads %h, pslverr %b", word, slverr));
+  if (word !== '0 || slverr !== 1'b0)
+    tb_error($sformatf("SCHED_CTRL reads %h, pslverr %b", word, slverr));
   sched_expect_apb(zero, "after a cancel with nothing waiting");
 
   for (int n = 0; n < 2; n++) lbist_core_setup(n, 3, 6, 1, 1);
@@ -328,8 +333,9 @@ task automatic test_sched_four();
   for (int c = 0; c < CONTROLLERS; c++) begin
     grant = sm_group_grant(c, c == 0 ? 0 : (c == 1 ? 2 : 0));
     if (grant != update + 11 + c) begin
-      tb_error($sformatf("controller %0d granted in Update-DR + %0d, expected %0d", c,
-                         grant - update, 11 + c));
+      tb_error($sformatf(
+               "controller %0d granted in Update-DR + %0d, expected %0d", c, grant - update, 11 + c
+               ));
     end
   end
   grant = sm_lbist_grant();
@@ -337,8 +343,12 @@ task automatic test_sched_four();
     tb_error($sformatf("logic BIST granted in Update-DR + %0d, expected 14", grant - update));
   end
   if (sm_group_grant(0, 4) - (sm_last[0][0] + 1) > 4) begin
-    tb_error($sformatf("controller 0 group 4 granted %0d cycles after its request",
-                       sm_group_grant(0, 4) - (sm_last[0][0] + 1)));
+    tb_error($sformatf(
+             "controller 0 group 4 granted %0d cycles after its request",
+             sm_group_grant(
+                 0, 4
+             ) - (sm_last[0][0] + 1)
+             ));
   end
 endtask
 
@@ -351,7 +361,7 @@ logic [31:0] sc_probe[2];
 
 task automatic sched_probe_check(longint offset0, longint offset1, int c);
   longint start_edge;
-  logic slverr;
+  logic   slverr;
   start_edge = lb_update_edge;
   wait (lb_update_edge != start_edge);
   apb_transfer(1'b0, SC_BIST_STATUS_ADDR + 12'(4 * c), '0, lb_update_edge + offset0, sc_probe[0],
@@ -424,30 +434,51 @@ task automatic test_sched_oversize();
   sm_on = 1'b0;
   if (sched_controller_start(0) != 1) tb_error("the model accepts the oversize start");
   if (sc_probe[0][1:0] !== 2'b01 || sc_probe[0][10] !== 1'b0) begin
-    tb_error($sformatf("BIST_STATUS[0] %h during the start check, expected busy only", sc_probe[0]));
+    tb_error($sformatf("BIST_STATUS[0] %h during the start check, expected busy only", sc_probe[0]
+             ));
   end
   if (sc_probe[1][1:0] !== {status_before[CTRL_DONE], 1'b0} || sc_probe[1][10] !== 1'b1 ||
-      sc_probe[1][9:2] !== ctrl_fail(status_before)) begin
-    tb_error($sformatf("BIST_STATUS[0] %h after the check, expected refused with done %b fail %b",
-                       sc_probe[1], status_before[CTRL_DONE], ctrl_fail(status_before)));
+      sc_probe[1][9:2] !== ctrl_fail(
+          status_before
+      )) begin
+    tb_error($sformatf(
+             "BIST_STATUS[0] %h after the check, expected refused with done %b fail %b",
+             sc_probe[1],
+             status_before[CTRL_DONE],
+             ctrl_fail(
+                 status_before
+             )
+             ));
   end
   mem_seg_read(ctrl_status_slot(0), status_after);
   if (status_after[CTRL_BUSY] !== 1'b0 || status_after[CTRL_REFUSED] !== 1'b1 ||
-      status_after[CTRL_DONE] !== status_before[CTRL_DONE] || ctrl_fail(status_after) !== ctrl_fail(status_before) ||
-      ctrl_group(status_after) != ctrl_group(status_before)) begin
-    tb_error($sformatf("controller 0 status %h after the refused start, %h before", status_after[14:0],
-                       status_before[14:0]));
+      status_after[CTRL_DONE] !== status_before[CTRL_DONE] || ctrl_fail(
+          status_after
+      ) !== ctrl_fail(
+          status_before
+      ) || ctrl_group(
+          status_after
+      ) != ctrl_group(
+          status_before
+      )) begin
+    tb_error($sformatf(
+             "controller 0 status %h after the refused start, %h before",
+             status_after[14:0],
+             status_before[14:0]
+             ));
   end
   mem_seg_read(fifo_status_slot(0), fifo);
   if (fifo[FIFO_HEAD_VALID] !== 1'b0 || fifo[57] !== 1'b0) begin
     tb_error($sformatf("FIFO 0 status %h after the refused start", fifo[95:0]));
   end
   for (int m = 0; m < 4; m++) begin
-    if (sm_first[0][sm_collar_group[m]] >= 0) tb_error($sformatf("memory %0d accessed after a refused start", m));
+    if (sm_first[0][sm_collar_group[m]] >= 0)
+      tb_error($sformatf("memory %0d accessed after a refused start", m));
   end
   if (ready_seen !== '1) tb_error($sformatf("o_mem_ready fell during the check: %b", ready_seen));
   apb_read(12'h014, word, slverr);
-  if (word[1] !== 1'b0) tb_error($sformatf("bist_done set by a refused start: IRQ_STATUS %h", word));
+  if (word[1] !== 1'b0)
+    tb_error($sformatf("bist_done set by a refused start: IRQ_STATUS %h", word));
   expected = sched_idle_state();
   sched_expect_apb(expected, "after the refused controller start");
   if (expected.refused !== 4'b0001) tb_error($sformatf("model mask %b", expected.refused));
@@ -468,15 +499,17 @@ task automatic test_sched_oversize();
   wvalues = net_shift_back_values();
   net_scan(wvalues, sched_slot_flags(slots), rvalues);
   if (rvalues[LBIST_SIG_SLOT][255:0] !== pattern) begin
-    tb_error($sformatf("signatures %h after the refused start, %h written",
-                       rvalues[LBIST_SIG_SLOT][255:0], pattern));
+    tb_error(
+        $sformatf(
+        "signatures %h after the refused start, %h written", rvalues[LBIST_SIG_SLOT][255:0], pattern
+        ));
   end
   net_close();
   sched_expect_apb(sched_idle_state(), "after the refused logic BIST start");
 
   // accepted starts clear their mask bits
   sc_collar_weight[3] = 4;
-  sc_core_weight[1] = 4;
+  sc_core_weight[1]   = 4;
   sched_configure();
   sched_start(4'b1001);
   sched_finish();
@@ -558,7 +591,7 @@ task automatic test_sched_cancel();
   lbist_update = lb_update_edge + LB_UPDATE_MIN;
   void'(sched_lbist_start(8'b0000_1100));
   wait_cycles(200);
-  expected.total = 5;
+  expected.total   = 5;
   expected.waiting = SC_LBIST_BIT;
   expected.running = 4'b0001;
   expected.refused = 4'(sched_refused_mask());
@@ -594,7 +627,8 @@ task automatic test_sched_cancel();
     tb_error($sformatf("cancelled logic BIST %s", lbist_state_text(lb_state)));
   end
   apb_read(12'h014, word, slverr);
-  if (word[3] !== 1'b1 || o_irq !== 1'b1) tb_error($sformatf("IRQ_STATUS %h, o_irq %b after the cancel", word, o_irq));
+  if (word[3] !== 1'b1 || o_irq !== 1'b1)
+    tb_error($sformatf("IRQ_STATUS %h, o_irq %b after the cancel", word, o_irq));
   apb_write(12'h014, 32'h8, slverr);
   expected.waiting = '0;
   sched_expect_apb(expected, "after the cancel");
@@ -602,7 +636,8 @@ task automatic test_sched_cancel();
   sched_expect_segment(expected, "a second cancel with the logic BIST idle");
   lbist_read_signatures();
   if (lb_state.loads != 0 || lb_signatures !== '0) begin
-    tb_error($sformatf("after the cancel: %s, signatures %h", lbist_state_text(lb_state), lb_signatures));
+    tb_error($sformatf(
+             "after the cancel: %s, signatures %h", lbist_state_text(lb_state), lb_signatures));
   end
 
   // a WAIT_DONE on the logic BIST does not pass
@@ -643,8 +678,8 @@ task automatic test_sched_cancel();
   lbist_check_quiet();
   lbist_read_status();
   if (lb_state.busy !== 1'b0 || lb_state.done !== 1'b0 || lb_state.refused !== 1'b1) begin
-    tb_error($sformatf("logic BIST %s after a cancel from the status segment",
-                       lbist_state_text(lb_state)));
+    tb_error($sformatf(
+             "logic BIST %s after a cancel from the status segment", lbist_state_text(lb_state)));
   end
   sched_expect_apb(expected, "after the cancel from the status segment");
   sm_cores = '0;
@@ -673,8 +708,9 @@ function automatic void sched_compare_cancel(longint cancel, longint lbist_updat
   void'(sched_plan_run(sm_last[0][0] + 100));
   expected = sched_grant_cycle(0, 0);
   if (expected != sm_group_grant(0, 0)) begin
-    tb_error($sformatf("controller 0 granted in %0d, the model grants in %0d", sm_group_grant(0, 0),
-                       expected));
+    tb_error($sformatf(
+             "controller 0 granted in %0d, the model grants in %0d", sm_group_grant(0, 0), expected
+             ));
   end
   if (sched_cancelled() != 1 || sched_grant_cycle(SCHED_LBIST, 0) >= 0) begin
     tb_error("the model does not cancel the logic BIST run");
@@ -765,11 +801,21 @@ task automatic test_sched_keyon();
     for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
       expected_fail[j] = march_record_count(SLOTS_PER_CONTROLLER * c + j) > 0;
     end
-    if (rvalues[ctrl_status_slot(c)][CTRL_BUSY] !== 1'b0 ||
-        rvalues[ctrl_status_slot(c)][CTRL_DONE] !== 1'b1 ||
-        ctrl_fail(rvalues[ctrl_status_slot(c)]) !== expected_fail) begin
-      tb_error($sformatf("recorded controller %0d status %h, expected done with fail %b", c,
-                         rvalues[ctrl_status_slot(c)][14:0], expected_fail));
+    if (rvalues[ctrl_status_slot(
+            c
+        )][CTRL_BUSY] !== 1'b0 || rvalues[ctrl_status_slot(
+            c
+        )][CTRL_DONE] !== 1'b1 || ctrl_fail(
+            rvalues[ctrl_status_slot(c)]
+        ) !== expected_fail) begin
+      tb_error($sformatf(
+               "recorded controller %0d status %h, expected done with fail %b",
+               c,
+               rvalues[ctrl_status_slot(
+                   c
+               )][14:0],
+               expected_fail
+               ));
     end
   end
   lb_state = lbist_decode(rvalues[LBIST_STATUS_SLOT]);
@@ -868,15 +914,17 @@ task automatic sched_reset_at(longint cycle);
   sm_on = 1'b0;
   lb_tracing = 1'b0;
   sched_reset();
-  zero.total = 0;
+  zero.total   = 0;
   zero.waiting = '0;
   zero.running = '0;
   zero.refused = '0;
   sched_access_after_reset(zero, "first cycle after i_rst_n");
   lbist_apb_status(lb_state);
-  if (lb_state.busy || lb_state.done || lb_state.refused) tb_error($sformatf("logic BIST %s after i_rst_n", lbist_state_text(lb_state)));
+  if (lb_state.busy || lb_state.done || lb_state.refused)
+    tb_error($sformatf("logic BIST %s after i_rst_n", lbist_state_text(lb_state)));
   if (o_core_shift_en !== '0 || o_core_scan_en !== '0) tb_error("core controls high after i_rst_n");
-  if (sm_lb_first >= 0) tb_error($sformatf("the waiting logic BIST shifted in cycle %0d", sm_lb_first));
+  if (sm_lb_first >= 0)
+    tb_error($sformatf("the waiting logic BIST shifted in cycle %0d", sm_lb_first));
 endtask
 
 task automatic test_sched_resets();
@@ -895,15 +943,18 @@ task automatic test_sched_resets();
   sched_check_all("reference", 4'b1010);
   delay = sm_lbist_grant() - sm_first[1][0];
   if (delay != sm_last[1][0] - sm_first[1][0] + 2) begin
-    tb_error($sformatf("logic BIST granted %0d cycles after the group's first access, the group spans %0d",
-                       delay, sm_last[1][0] - sm_first[1][0] + 1));
+    tb_error($sformatf(
+             "logic BIST granted %0d cycles after the group's first access, the group spans %0d",
+             delay,
+             sm_last[1][0] - sm_first[1][0] + 1
+             ));
   end
 
   // i_trst_n while the logic BIST waits
   sched_start(4'b1010);
   wait_cycles(60);
   tap_trst(3);
-  expected.total = 6;
+  expected.total   = 6;
   expected.waiting = SC_LBIST_BIT;
   expected.running = 4'b0010;
   expected.refused = '0;
@@ -917,13 +968,14 @@ task automatic test_sched_resets();
   grant = sm_first[1][0] + delay;
   wait_until_cycle(grant - 1);
   tap_trst(2);
-  expected.total = 6;
+  expected.total   = 6;
   expected.waiting = '0;
   expected.running = SC_LBIST_BIT;
   sched_access_after_reset(expected, "first cycle after i_trst_n at the grant");
   sched_finish();
   sched_check_all("i_trst_n at the grant", 4'b1010);
-  if (sm_lbist_grant() != grant) tb_error($sformatf("grant in %0d, expected %0d", sm_lbist_grant(), grant));
+  if (sm_lbist_grant() != grant)
+    tb_error($sformatf("grant in %0d, expected %0d", sm_lbist_grant(), grant));
 
   // A cancel that acts in the cycle of the grant has no effect, and one
   // that acts in the cycle before ends the run.
@@ -933,7 +985,8 @@ task automatic test_sched_resets();
   apb_transfer(1'b1, SC_CTRL_ADDR, 32'h1, grant - 1, word, slverr);
   sched_finish();
   sched_check_all("cancel at the grant", 4'b1010);
-  if (sm_lbist_grant() != grant) tb_error($sformatf("grant in %0d, expected %0d", sm_lbist_grant(), grant));
+  if (sm_lbist_grant() != grant)
+    tb_error($sformatf("grant in %0d, expected %0d", sm_lbist_grant(), grant));
 
   sched_start(4'b1010);
   wait (sm_first[1][0] >= 0);
@@ -945,8 +998,9 @@ task automatic test_sched_resets();
   lbist_check_quiet();
   lbist_apb_status(lb_state);
   if (lb_state.busy !== 1'b0 || lb_state.done !== 1'b0 || lb_state.refused !== 1'b1) begin
-    tb_error($sformatf("logic BIST %s after a cancel in the cycle before its grant",
-                       lbist_state_text(lb_state)));
+    tb_error(
+        $sformatf(
+        "logic BIST %s after a cancel in the cycle before its grant", lbist_state_text(lb_state)));
   end
   sc_started[SCHED_LBIST] = 1'b0;
   sched_finish();
