@@ -127,9 +127,11 @@ access (``o_mem_ce`` with ``o_mem_ready`` low) to one cycle after its last,
 and a logic BIST run with the weight of its cores from its first to its last
 ``o_core_shift_en``. The sum must stay within the budget in every cycle.
 Grants are taken as two cycles before a group's first access and one before a
-run's first shift. They must follow the order of the requests, and they must
+run's first shift. They must follow the order of the requests, come within
+``3 D + 1`` cycles of each request, ``D`` being the longest grant held, and
 equal the model's grant cycles when the model is given each group's span and
-each run's length.
+each run's length. Every ``SCHED_STATUS`` read during a run is compared with
+the model's status in its access cycle.
 
 Formal
 ------
