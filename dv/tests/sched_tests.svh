@@ -864,6 +864,41 @@ task automatic test_sched_keyon();
   ist_check_end(4, wait_command, 0);
   sched_drain(0);
   mem_check_run(0, 1'b1);
+
+  // A scan right after a start captures busy 1, done 0 and refused 0.
+  ist_program_reset();
+  void'(ist_put_open('{ctrl_status_slot(0)}, 1'b0));
+  wvalues = zero_values();
+  wvalues[ctrl_status_slot(0)] = 1024'(1) << CTRL_START;
+  void'(ist_put_access(wvalues, 1'b0));
+  scan = ist_put_access(zero_values(), 1'b1);
+  end_command = ist_put_end();
+  if (march_run(0) < 0) tb_error("March simulator refused controller 0's run");
+  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+    mem_model_clear_log(j);
+    got_records[j].delete();
+  end
+  void'(sched_controller_start(0));
+  tap_ir(IR_BYPASS);
+  ist_run(32'h0064_0000, 32'h0065_0000);
+  ist_check_end(0, end_command, ist_recorded_words);
+  ist_scan_values(scan, rvalues);
+  if (rvalues[ctrl_status_slot(
+          0
+      )][CTRL_BUSY] !== 1'b1 || rvalues[ctrl_status_slot(
+          0
+      )][CTRL_DONE] !== 1'b0 || rvalues[ctrl_status_slot(
+          0
+      )][CTRL_REFUSED] !== 1'b0) begin
+    tb_error($sformatf(
+             "controller 0 status %h captured right after its start, expected busy only",
+             rvalues[ctrl_status_slot(
+                 0
+             )][14:0]
+             ));
+  end
+  sched_drain(0);
+  mem_check_run(0, 1'b1);
   reg_write("IRQ_STATUS", 32'hF);
   ist_finish_checks();
 endtask
