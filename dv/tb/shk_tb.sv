@@ -238,10 +238,14 @@ module shk_tb
   `include "seg_tests.svh"
   `include "fbm_tests.svh"
 
+  // The scheduler environment reads the memory tests' plan, so it comes after them.
+  `include "sched_env.svh"
+  `include "sched_tests.svh"
+
   // TEST GROUPS IN INITIAL BLOCKS OF THEIR OWN
   // The second simulator builds each initial block as one function, and the main one
-  // is already its largest C++ file. The logic BIST, lock, bus segment and fail-bitmap
-  // tests therefore run in blocks of their own, started by the main block.
+  // is already its largest C++ file. The logic BIST, lock, bus segment, fail-bitmap and
+  // scheduler tests therefore run in blocks of their own, started by the main block.
   string group_test;
   bit lbist_go = 1'b0;
   bit lbist_found = 1'b0;
@@ -255,6 +259,9 @@ module shk_tb
   bit fbm_go = 1'b0;
   bit fbm_found = 1'b0;
   bit fbm_done = 1'b0;
+  bit sched_go = 1'b0;
+  bit sched_found = 1'b0;
+  bit sched_done = 1'b0;
 
   initial begin : lbist_group
     wait (lbist_go);
@@ -278,6 +285,12 @@ module shk_tb
     wait (fbm_go);
     run_fbm_test(group_test, fbm_found);
     fbm_done = 1'b1;
+  end
+
+  initial begin : sched_group
+    wait (sched_go);
+    run_sched_test(group_test, sched_found);
+    sched_done = 1'b1;
   end
 
   initial begin : main
@@ -321,6 +334,11 @@ module shk_tb
       fbm_go = 1'b1;
       wait (fbm_done);
       found = fbm_found;
+    end
+    if (!found) begin
+      sched_go = 1'b1;
+      wait (sched_done);
+      found = sched_found;
     end
     if (!found) tb_error($sformatf("unknown test '%s'", name));
 

@@ -778,6 +778,8 @@ function automatic void spec_registers(output spec_reg_t regs[$]);
       '{"FBM_WRITTEN", 1, 'h05C, 0},
       '{"FBM_DROPPED", 1, 'h060, 0},
       '{"FBM_STATUS", 1, 'h064, 0},
+      '{"SCHED_STATUS", 1, 'h068, 0},
+      '{"SCHED_CTRL", 1, 'h06C, 0},
       '{"REPAIR_STATUS", 24, 'h080, 4},
       '{"FAILLOG_HEAD", 3, 'h100, 8},
       '{"FAILLOG_POP", 3, 'h104, 8}
@@ -849,6 +851,11 @@ function automatic void spec_fields(output spec_field_t fields[$]);
       '{"FBM_STATUS.error", 1, 1},
       '{"FBM_STATUS.busy", 2, 1},
       '{"FBM_STATUS.empty", 3, 1},
+      '{"SCHED_STATUS.total", 0, 9},
+      '{"SCHED_STATUS.waiting", 16, 4},
+      '{"SCHED_STATUS.running", 20, 4},
+      '{"SCHED_STATUS.refused", 24, 4},
+      '{"SCHED_CTRL.cancel", 0, 1},
       '{"REPAIR_STATUS.status", 0, 2},
       '{"REPAIR_STATUS.changed", 2, 1},
       '{"REPAIR_STATUS.unfused", 3, 1},
@@ -862,7 +869,8 @@ endfunction
 function automatic bit reg_read_only(string name);
   return name != "IST_CTRL" && name != "IST_PROG_ADDR" && name != "IST_RESULT_ADDR" &&
       name != "IRQ_STATUS" && name != "IRQ_ENABLE" && name != "FUSE_CMD" && name != "FAILLOG_POP" &&
-      name != "AUTH_CTRL" && name != "FBM_CTRL" && name != "FBM_BASE" && name != "FBM_SIZE";
+      name != "AUTH_CTRL" && name != "FBM_CTRL" && name != "FBM_BASE" && name != "FBM_SIZE" &&
+      name != "SCHED_CTRL";
 endfunction
 
 // The header against the specification's table
@@ -967,6 +975,8 @@ task automatic test_ist_regs();
   reg_expect("FBM_WRITTEN", 0);
   reg_expect("FBM_DROPPED", 0);
   reg_expect("FBM_STATUS", reg_put("FBM_STATUS.empty", 1));
+  reg_expect("SCHED_STATUS", 0);
+  reg_expect("SCHED_CTRL", 0);
   for (int m = 0; m < MEMORIES; m++) reg_expect("REPAIR_STATUS", 3, m);
   for (int c = 0; c < CONTROLLERS; c++) begin
     reg_expect("FAILLOG_HEAD", 0, c);

@@ -67,6 +67,13 @@ function automatic void setup_fields(input int slot, output setup_field_t fields
       fields.push_back('{"slices", 9, 16});
       fields.push_back('{"latency", 25, 8});
     end
+    SEG_SCHED_STATUS: begin
+      fields.push_back('{"cancel", 0, 1});
+      fields.push_back('{"total", 1, 9});
+      fields.push_back('{"waiting", 10, 4});
+      fields.push_back('{"running", 14, 4});
+      fields.push_back('{"refused", 18, 4});
+    end
     SEG_LOADER_STATUS: begin
       fields.push_back('{"apply", 0, 1});
       fields.push_back('{"program", 1, 1});
