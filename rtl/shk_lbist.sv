@@ -372,6 +372,9 @@ module shk_lbist
   assign o_sched_release = run_end;
 
   // ASSERTIONS
+  a_sched_request_held : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_sched_request && !i_sched_grant && !i_sched_cancel |=> o_sched_request);
+
   a_shift_only_owned : assert property (@(posedge clk) disable iff (!i_rst_n)
     shift_en_r |-> busy);
 

@@ -233,12 +233,13 @@ module shk_mbc
   assign cfg = ctrl_cfg_t'(cfg_value);
 
   // STATUS SEGMENT
+  // The start check counts as busy, as on the ports.
   assign status = '{
     refused: refused_r,
     group: group_r,
     fail: fail_r,
-    done: done_r,
-    busy: busy_r,
+    done: o_done,
+    busy: o_busy,
     start: 1'b0
   };
 
