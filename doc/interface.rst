@@ -2827,8 +2827,8 @@ one for its run. Each requester has at most one request or grant at a time.
   ``enable`` 1 and in cycle ``u + 1`` with ``enable`` 0, ``u`` being the
   cycle of its start. With ``enable`` 1, a controller started by the same
   Update-DR makes its first request in the same cycle. From cycle ``u + 1``
-  until its grant the
-  logic BIST is busy, owns its cores and holds their control outputs low.
+  until its grant the logic BIST is busy, owns its cores and holds their
+  control outputs low.
   Load 1 starts in cycle ``s_1 = G + 1``, and the run-time formula of the
   logic BIST gains ``G - u - 1`` cycles.
 
