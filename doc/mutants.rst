@@ -66,10 +66,10 @@ line is gone.
    "M040", "auth", "rtl/shk_auth_present.sv:59", "assign o_done = (round_r == ROUND_FINAL);", "assign o_done = (round_r != ROUND_FINAL);", "auth_unlock", "killed"
    "M041", "auth", "rtl/shk_auth_present.sv:128", "| ({AUTH_BLOCK_W{in_round}} & permuted)", "| ({AUTH_BLOCK_W{in_round}} | permuted)", "auth_unlock", "killed"
    "M042", "auth", "rtl/shk_tap.sv:63", ".RESET(1'b1)", ".RESET(1'b0)", "proof", "equivalent"
-   "M043", "sched", "rtl/shk_top.sv:510", "assign sched_enable = 1'b0;", "assign sched_enable = 1'b1;", "lbist_timing", "not run"
+   "M043", "sched", "rtl/shk_top.sv:510", "assign sched_enable = 1'b0;", "assign sched_enable = 1'b1;", "lbist_timing", "killed"
    "M044", "sched", "rtl/shk_lbist.sv:223", "shift_en_nxt = go || load_next || (shift_en_r && !last_shift);", "shift_en_nxt = go && load_next || (shift_en_r && !last_shift);", "lbist_timing", "not run"
-   "M045", "sched", "rtl/shk_sched.sv:44", "(members[2*p+1] ? (WEIGHT_W + 1)'(weights[2*p+1]) : '0);", "(members[2*p+1] ? (WEIGHT_W - 1)'(weights[2*p+1]) : '0);", "sched_bringup", "not run"
-   "M046", "sched", "rtl/shk_mbc.sv:520", "check_r <= !check_last;", "check_r <= check_last;", "sched_bringup", "not run"
+   "M045", "sched", "rtl/shk_sched.sv:44", "(members[2*p+1] ? (WEIGHT_W + 1)'(weights[2*p+1]) : '0);", "(members[2*p+1] ? (WEIGHT_W - 1)'(weights[2*p+1]) : '0);", "sched_bringup", "killed"
+   "M046", "sched", "rtl/shk_mbc.sv:520", "check_r <= !check_last;", "check_r <= check_last;", "sched_bringup", "killed"
 
 Checkers on planted bugs
 ------------------------
