@@ -927,6 +927,9 @@ function automatic int fbm_spec_width(int slot);
     82: return LBIST_EN ? 256 : 0;
     83: return FBM_EN ? 20 : 0;
     84: return FBM_EN ? 33 : 0;
+    85: return SCHED_EN ? 138 : 0;
+    86: return SCHED_EN ? 22 : 0;
+    87: return BUS_SEGMENTS == 2 ? 33 : 0;
     default: return 0;
   endcase
 endfunction
@@ -960,7 +963,8 @@ task automatic test_fbm_path();
   net_close();
 
   apb_read(reg_addr("BUILD"), word, slverr);
-  if (word[6:0] !== {SCHED_EN, FBM_EN, AUTH_EN, LBIST_EN, COMPARE_EN, BIRA_EN, IST_EN} ||
+  if (word[7:0] !== {BUS_SEGMENTS == 2, SCHED_EN, FBM_EN, AUTH_EN, LBIST_EN, COMPARE_EN, BIRA_EN,
+                     IST_EN} ||
       slverr !== 1'b0) begin
     tb_error($sformatf("BUILD %h", word));
   end
