@@ -9,7 +9,10 @@ SIM_NAME := poppy
 SIM_CHECK := poppy sim --lint-only --timescale 1ns/1ps --top shk_tb
 SIM_RUN := poppy sim --timescale 1ns/1ps --top shk_tb --seed {seed}
 SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module shk_top
-export SIM_NAME SIM_CHECK SIM_RUN SIM_RANDOM_INIT
+# The runner compiles the C model once into {lib}.so and loads it in every run,
+# in place of the C sources that the simulator would compile for each test.
+SIM_DPI_LIB := -sv_lib {lib}
+export SIM_NAME SIM_CHECK SIM_RUN SIM_RANDOM_INIT SIM_DPI_LIB
 
 # ELABORATION CHECK
 # The TAP output latch is the one intended latch, so its wrapper is a black box
