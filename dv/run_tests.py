@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import fcntl
 import glob
 import hashlib
 import json
@@ -18,7 +19,7 @@ TB_TOP = "shk_tb"
 PASS_LINE = "TEST PASSED"
 FAIL_LINE = "TEST FAILED"
 DEFAULT_TIMEOUT = 600
-BUILD_TIMEOUT = 1800
+BUILD_TIMEOUT = 3600
 COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
 COVERAGE_FILE = "coverage.dat"
 COMPILE_BYTES = 5 * 2**30  # memory to allow for one compiler of the Verilator build
@@ -53,6 +54,11 @@ def main_simulator():
     if not (name and check and run):
         sys.exit("run_tests: SIM_NAME, SIM_CHECK and SIM_RUN are not set; run it through make")
     return name, shlex.split(check), shlex.split(run), shlex.split(os.environ.get("SIM_RANDOM_INIT", ""))
+
+
+def dpi_library_option():
+    """The main simulator's option that loads a compiled C model, {lib} standing for its path."""
+    return shlex.split(os.environ.get("SIM_DPI_LIB", ""))
 
 
 # TEST LISTS
@@ -205,13 +211,46 @@ def with_top(command, top):
 COVER_SOURCE = os.path.join(ROOT, "dv", "coverage", "shk_cover.sv")
 
 
+# The testbench itself counts no lines or branches. Its inlined tasks would
+# otherwise add a counter to every copy of every line, in every build.
+TESTBENCH_COVERAGE_OFF = os.path.join(ROOT, "dv", "coverage", "testbench_off.vlt")
+
+
+# Every Verilator build counts coverage, so that the Verilator entries of a test run
+# and a coverage run share their builds.
+def add_coverage_options(test):
+    test.build_options += COVERAGE_OPTIONS + [TESTBENCH_COVERAGE_OFF, COVER_SOURCE]
+
+
+# A Verilator build of the main testbench with parameters runs only a few tests. Each
+# test group (dv/tests/GROUP_tests.svh, its tests named GROUP_*) that none of them
+# belongs to is left out with SKIP_GROUP_TESTS, since every group's tests are
+# inlined into one large function. The build with the default parameters keeps every
+# group, so that the test and coverage runs share it.
+def skip_unused_groups(tests):
+    groups = sorted(os.path.basename(path)[:-len("_tests.svh")]
+                    for path in glob.glob(os.path.join(ROOT, "dv", "tests", "*_tests.svh")))
+    users = {}
+    for test in tests:
+        if test.simulator == "verilator" and test.top == TB_TOP:
+            users.setdefault(build_key(test), []).append(test)
+    for key, members in users.items():
+        if not any(option.startswith("-G") for option in key[2]):
+            continue
+        used = {test.name.split("_", 1)[0] for test in members}
+        if not used <= set(groups):
+            continue
+        skipped = [f"+define+SKIP_{group.upper()}_TESTS" for group in groups if group not in used]
+        for test in members:
+            test.build_options += skipped
+
+
 # In coverage mode every entry runs on a Verilator build with coverage, and entries
 # that differ only in their simulator or start state run once.
 def coverage_tests(tests):
     chosen = {}
     for test in tests:
         test.simulator = "verilator"
-        test.build_options += COVERAGE_OPTIONS + [COVER_SOURCE]
         key = (test.name, test.seed, test.top, tuple(sorted(test.build_options)),
                tuple(test.plusargs))
         chosen.setdefault(key, test)
@@ -233,8 +272,60 @@ class Build:
         self.reason = ""
 
 
+# SHARED VERILATOR BUILDS
+# A Verilator build is kept in a folder named after its options and the RTL folder, and
+# is used again while every source file is unchanged. The test and coverage runs of CI
+# run side by side, so a build is made under a lock, and a run that finds the lock taken
+# waits for the build and then uses it.
+SOURCE_SUFFIXES = (".sv", ".svh", ".v", ".vh", ".f", ".vlt", ".c", ".h")
+
+
+def source_digest(rtl):
+    digest = hashlib.sha1()
+    folders = [rtl, os.path.join(ROOT, "dv"), os.path.join(ROOT, "include")]
+    for folder in folders:
+        for base, names, files in sorted(os.walk(folder)):
+            names.sort()
+            for name in sorted(files):
+                if name.endswith(SOURCE_SUFFIXES):
+                    path = os.path.join(base, name)
+                    digest.update(path.encode() + b"\0")
+                    with open(path, "rb") as handle:
+                        digest.update(handle.read())
+    return digest.hexdigest()
+
+
+def shared_build(build, args, model_archive):
+    stamp = os.path.join(build.folder, "sources.sha1")
+    os.makedirs(build.folder, exist_ok=True)
+    with open(build.folder + ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if (os.path.exists(stamp) and open(stamp).read() == args.sources
+                and os.path.exists(os.path.join(build.folder, "V" + build.top))):
+            build.ok = True
+            return build
+        if os.path.exists(stamp):
+            os.remove(stamp)
+        build_one(build, args, None, model_archive)
+        if build.ok:
+            with open(stamp, "w") as handle:
+                handle.write(args.sources)
+    return build
+
+
 def build_key(test):
     return (test.simulator, test.top, tuple(sorted(test.build_options)))
+
+
+def compile_model_library(folder, option):
+    """Compiles the C model once into a shared library for the main simulator."""
+    os.makedirs(folder, exist_ok=True)
+    library = os.path.join(folder, "libshk_model")
+    command = ["gcc", "-std=gnu11", "-O1", "-shared", "-fPIC", "-I", os.path.join(ROOT, "dv", "model"),
+               "-o", library + ".so"] + model_files()
+    if run_logged(command, library + ".log", folder, BUILD_TIMEOUT) != 0:
+        return None, f"C model did not compile, see {library}.log"
+    return [word.replace("{lib}", library) for word in option], ""
 
 
 def compile_model(folder, jobs):
@@ -262,6 +353,11 @@ def compile_model(folder, jobs):
 
 def do_build(build, args, check_command, model_archive, slots):
     with slots:
+        if build.simulator == "verilator":
+            return shared_build(build, args, model_archive)
+        if args.model is None:
+            build.reason = "C model did not compile"
+            return build
         return build_one(build, args, check_command, model_archive)
 
 
@@ -283,7 +379,7 @@ def build_one(build, args, check_command, model_archive):
         command += sources(args, build.top) + model_archive + list(build.options)
     else:
         command = (with_top(check_command, build.top) + sources(args, build.top)
-                   + model_files() + list(build.options))
+                   + args.model + list(build.options))
     code = run_logged(command, log, build.folder, BUILD_TIMEOUT)
     build.ok = code == 0
     if code is None:
@@ -322,12 +418,11 @@ def do_run(test, build, args, run_command, random_init):
     if test.simulator == "verilator":
         command = [os.path.join(build.folder, "V" + build.top), f"+verilator+seed+{test.seed}",
                    "+verilator+rand+reset+2"] + plusargs
-        if args.coverage:
-            command.append(f"+verilator+coverage+file+{COVERAGE_FILE}")
+        command.append(f"+verilator+coverage+file+{COVERAGE_FILE}")
     else:
         command = [word.replace("{seed}", str(test.seed))
                    for word in with_top(run_command, build.top)]
-        command += sources(args, build.top) + model_files() + list(build.options) + plusargs
+        command += sources(args, build.top) + args.model + list(build.options) + plusargs
         if test.random_init:
             command += [word.replace("{seed}", str(test.seed)) for word in random_init]
     start = time.monotonic()
@@ -365,9 +460,12 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="run every test on Verilator with line, branch and user coverage")
     parser.add_argument("--gate", help="file list of a netlist, run in place of the RTL")
+    parser.add_argument("--verilator-builds", default=os.path.join(ROOT, "build", "verilator"),
+                        help="folder of the Verilator builds, shared between runs")
     args = parser.parse_args()
     args.rtl = os.path.abspath(args.rtl)
     args.out = os.path.abspath(args.out)
+    args.verilator_builds = os.path.abspath(args.verilator_builds)
     if args.gate:
         args.gate = os.path.abspath(args.gate)
         if args.coverage:
@@ -397,6 +495,10 @@ def main():
         tests = [test for test in tests if test.default_table == (args.table == "default")]
     if args.coverage:
         tests = coverage_tests(tests)
+    for test in tests:
+        if test.simulator == "verilator":
+            add_coverage_options(test)
+    skip_unused_groups(tests)
     if args.gate:
         for test in tests:
             if test.simulator != simulator_name or test.top != TB_TOP or test.random_init:
@@ -421,13 +523,25 @@ def main():
     for test in tests:
         key = build_key(test)
         if key not in builds:
-            digest = hashlib.sha1(repr(key).encode()).hexdigest()[:8]
-            builds[key] = Build(key[0], key[1], key[2],
-                                os.path.join(args.out, "_build", f"{key[0]}.{digest}"))
+            if key[0] == "verilator":
+                digest = hashlib.sha1(repr((key, args.rtl)).encode()).hexdigest()[:12]
+                folder = os.path.join(args.verilator_builds, f"{key[1]}.{digest}")
+            else:
+                digest = hashlib.sha1(repr(key).encode()).hexdigest()[:8]
+                folder = os.path.join(args.out, "_build", f"{key[0]}.{digest}")
+            builds[key] = Build(key[0], key[1], key[2], folder)
     model_archive = []
     if any(build.simulator == "verilator" for build in builds.values()):
+        args.sources = source_digest(args.rtl)
         model_archive, reason = compile_model(os.path.join(args.out, "_build", "model"), args.jobs)
         if model_archive is None:
+            print(f"run_tests: {reason}", flush=True)
+    args.model = model_files()
+    dpi_option = dpi_library_option()
+    if dpi_option and any(build.simulator != "verilator" for build in builds.values()):
+        args.model, reason = compile_model_library(
+            os.path.join(args.out, "_build", "model_library"), dpi_option)
+        if args.model is None:
             print(f"run_tests: {reason}", flush=True)
     # Tests start as soon as their own build is done, so a slow build holds up no other.
     # The compiler of the largest file of the testbench's C++ (the test tasks, inlined into

@@ -225,7 +225,9 @@ module shk_tb
   // TEST GROUPS IN INITIAL BLOCKS OF THEIR OWN
   // The second simulator builds each initial block as one function, and the main one
   // is already its largest C++ file. The logic BIST and lock tests therefore run
-  // in blocks of their own, started by the main block.
+  // in blocks of their own, started by the main block. A build of the second
+  // simulator that runs none of a group's tests defines SKIP_<GROUP>_TESTS, which
+  // leaves out the group's call and with it the group's inlined tests.
   string group_test;
   bit lbist_go = 1'b0;
   bit lbist_found = 1'b0;
@@ -236,13 +238,17 @@ module shk_tb
 
   initial begin : lbist_group
     wait (lbist_go);
+`ifndef SKIP_LBIST_TESTS
     run_lbist_test(group_test, lbist_found);
+`endif
     lbist_done = 1'b1;
   end
 
   initial begin : auth_group
     wait (auth_go);
+`ifndef SKIP_AUTH_TESTS
     run_auth_test(group_test, auth_found);
+`endif
     auth_done = 1'b1;
   end
 
@@ -258,13 +264,27 @@ module shk_tb
     sys_reset(10);
 
     found = 1'b0;
+`ifndef SKIP_SETUP_TESTS
     run_setup_test(name, found);
+`endif
+`ifndef SKIP_NET_TESTS
     if (!found) run_net_test(name, found);
+`endif
+`ifndef SKIP_MEM_TESTS
     if (!found) run_mem_test(name, found);
+`endif
+`ifndef SKIP_BIRA_TESTS
     if (!found) run_bira_test(name, found);
+`endif
+`ifndef SKIP_FUSE_TESTS
     if (!found) run_fuse_test(name, found);
+`endif
+`ifndef SKIP_IST_TESTS
     if (!found) run_ist_test(name, found);
+`endif
+`ifndef SKIP_GATE_TESTS
     if (!found) run_gate_test(name, found);
+`endif
     if (!found) begin
       group_test = name;
       lbist_go = 1'b1;
