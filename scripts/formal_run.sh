@@ -27,17 +27,16 @@ proofs=(
   "auth unbounded"
 )
 
-mkdir -p "$out" || exit 1
-failed=0
-for entry in "${proofs[@]}"; do
-  name=${entry%% *}
-  scope=${entry#* }
-  work=$out/$name
+# Proofs run side by side, FORMAL_JOBS at a time (default one per core), and their
+# lines are printed in the order of the list.
+jobs=${FORMAL_JOBS:-$(nproc)}
+
+run_proof() {
+  local name=$1 scope=$2 work=$out/$1 file=$root/formal/$1.sby claimed start code seconds status result
   rm -rf "$work"
 
   # A proof listed as unbounded must run in prove mode, and a bounded one at its listed depth,
   # so that a changed .sby cannot pass with less than the list claims.
-  file=$root/formal/$name.sby
   if [ "$scope" = unbounded ]; then
     claimed=$(grep -cx 'mode prove' "$file" 2>/dev/null)
   else
@@ -45,8 +44,7 @@ for entry in "${proofs[@]}"; do
   fi
   if [ "${claimed:-0}" != 1 ]; then
     printf '%-16s %-12s %4d s  %s\n' "$name" "$scope" 0 "ERROR ($name.sby does not run as listed)"
-    failed=1
-    continue
+    return 1
   fi
   start=$(date +%s)
   (cd "$root/formal" && timeout "$limit_s" sby -f -d "$work" "$name.sby" >"$out/$name.log" 2>&1)
@@ -57,12 +55,37 @@ for entry in "${proofs[@]}"; do
     result=pass
   elif [ "$code" -eq 124 ]; then
     result="TIMEOUT after ${limit_s} s"
-    failed=1
   else
     result="${status:-ERROR} (exit $code, log in $out/$name.log)"
-    failed=1
   fi
   printf '%-16s %-12s %4d s  %s\n' "$name" "$scope" "$seconds" "$result"
+  [ "$result" = pass ]
+}
+
+mkdir -p "$out" || exit 1
+for entry in "${proofs[@]}"; do
+  name=${entry%% *}
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  run_proof "$name" "${entry#* }" >"$out/$name.result" 2>&1 &
+done
+wait
+
+# RESULTS
+# A proof without its result line failed to run at all.
+failed=0
+for entry in "${proofs[@]}"; do
+  name=${entry%% *}
+  line=$(cat "$out/$name.result" 2>/dev/null)
+  if [ -z "$line" ]; then
+    line=$(printf '%-16s %-12s %4d s  %s' "$name" "${entry#* }" 0 "ERROR (no result)")
+  fi
+  echo "$line"
+  case "$line" in
+    *"s  pass") ;;
+    *) failed=1 ;;
+  esac
 done
 
 exit "$failed"
