@@ -50,9 +50,9 @@ def read_units():
     return units
 
 
-def run_tests(rtl, out, tests):
+def run_tests(rtl, out, tests, jobs=1):
     command = [sys.executable, RUNNER, "--rtl", rtl, "--out", out, "--table", "all", "--simulator", "main",
-               "-j", "1"]
+               "-j", str(jobs)]
     for test in sorted(set(tests)):
         command += ["--only", test]
     with open(out + ".log", "w") as log:
@@ -156,7 +156,7 @@ def main():
     baseline = {}
     tests = {mutant.test for mutant in runnable if mutant.test != "proof"}
     if tests:
-        results = run_tests(os.path.join(ROOT, "rtl"), os.path.join(out, "baseline"), tests)
+        results = run_tests(os.path.join(ROOT, "rtl"), os.path.join(out, "baseline"), tests, args.jobs)
         if results is None:
             print(open(os.path.join(out, "baseline.log")).read())
             sys.exit("mutants: the test runner did not run on the clean RTL")
