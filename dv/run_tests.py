@@ -432,6 +432,20 @@ def do_run(test, build, args, run_command, random_init):
     return test
 
 
+# Other work on the machine, such as the other CI stages, holds memory too, so the
+# compile jobs are bounded by the memory still available when the run starts.
+def free_memory():
+    total = os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES")
+    try:
+        with open("/proc/meminfo") as handle:
+            for line in handle:
+                if line.startswith("MemAvailable:"):
+                    return min(total, int(line.split()[1]) * 1024)
+    except OSError:
+        pass
+    return total
+
+
 def folder_name(test, taken):
     base = re.sub(r"[^\w.-]", "_", f"{test.name}.{test.seed}")
     name = base
@@ -552,8 +566,7 @@ def main():
     # memory allows.
     verilator_builds = sum(build.simulator == "verilator" for build in builds.values())
     side_by_side = min(args.builds or verilator_builds, verilator_builds) or 1
-    memory_jobs = max(1, int(os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES")
-                             // (COMPILE_BYTES * side_by_side)))
+    memory_jobs = max(1, int(free_memory() // (COMPILE_BYTES * side_by_side)))
     args.compile_jobs = max(1, min(-(-args.jobs // side_by_side), memory_jobs))
     slots = threading.Semaphore(args.builds or len(builds) or 1)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
