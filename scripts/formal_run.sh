@@ -7,6 +7,11 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 out=${FORMAL_OUT:-$root/build/formal}
 limit_s=${PROOF_TIMEOUT_S:-600}
 
+# The limit is on the processor time of each process of a proof, because CI runs the
+# proofs beside other stages, where a wall-clock limit would end a proof that only
+# waited for a core. Four times the limit in wall-clock time still ends a proof that hangs.
+wall_s=$((limit_s * 4))
+
 # PROOFS
 # Name, then what the proof covers: unbounded, or the depth of a bounded check.
 proofs=(
@@ -47,14 +52,15 @@ run_proof() {
     return 1
   fi
   start=$(date +%s)
-  (cd "$root/formal" && timeout "$limit_s" sby -f -d "$work" "$name.sby" >"$out/$name.log" 2>&1)
+  (cd "$root/formal" && ulimit -t "$limit_s" && timeout "$wall_s" sby -f -d "$work" "$name.sby" \
+    >"$out/$name.log" 2>&1)
   code=$?
   seconds=$(($(date +%s) - start))
   status=$(cut -d' ' -f1 "$work/status" 2>/dev/null)
   if [ "$code" -eq 0 ] && [ "$status" = "PASS" ]; then
     result=pass
   elif [ "$code" -eq 124 ]; then
-    result="TIMEOUT after ${limit_s} s"
+    result="TIMEOUT after ${wall_s} s"
   else
     result="${status:-ERROR} (exit $code, log in $out/$name.log)"
   fi
