@@ -258,12 +258,15 @@ Against the architecture's estimates (not targets), `make synth` reports:
   block), and no row lies on the multiplexers, which take none of the draw's
   operators.
 - **Verilator build.** The testbench's C++ is compiled without optimization
-  to keep the build short. The test tasks of the main tests, of the logic
-  BIST tests and of the lock tests end up in one function per initial block,
-  and the largest file takes about 4.3 GiB to compile. Verilator would
-  concatenate the files into one unit per compile job, which took up to
-  9 GiB a job, so the test runner compiles every file on its own and bounds
-  the compile jobs of builds that run side by side by the machine's memory.
+  to keep the build short. Verilator inlines every test of a group into one
+  function, and the largest (the packet-network tests) takes about 4.3 GiB to
+  compile. Verilator would concatenate the files into one unit per compile
+  job, which took up to 9 GiB a job, so the test runner compiles every file on
+  its own and bounds the compile jobs of builds that run side by side by the
+  memory available. A build with parameters leaves out the groups that none of
+  its tests belongs to, which cut its C++ from about 240 MB to as little as
+  90 MB. The build with the default parameters keeps every group, and it
+  serves both the Verilator entries of `make test` and `make coverage`.
   `make coverage` takes about 27 minutes on eight cores, and the whole
   CI run about 47 minutes, above the half hour it aims at.
 
@@ -272,6 +275,17 @@ Against the architecture's estimates (not targets), `make synth` reports:
 The test command, which CI runs:
 
     make lint test elab mutants formal coverage
+
+CI runs these stages side by side through `scripts/ci_stages.py`, which gives
+each stage a share of the cores and prints its wall-clock and processor time.
+
+A test group is a file `dv/tests/GROUP_tests.svh` with a task
+`run_GROUP_test`, which `dv/tb/shk_tb.sv` includes and calls, and a list
+`dv/tests/GROUP.list`. Its tests are named `GROUP_...`, because the test runner
+finds a test's group by that prefix when it leaves unused groups out of a
+Verilator build. A new group's call in `shk_tb.sv` sits inside
+`` `ifndef SKIP_GROUP_TESTS `` like the others. Without that guard the group is
+simply built into every Verilator build.
 
 `make synth` reports cells per unit and timing, `make pnr` lays out the whole
 block and prints its figures, `make equiv` proves the routed netlist equal to
