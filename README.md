@@ -5,12 +5,15 @@ bus. It serves eight logic cores of up to 16 scan channels each, and 24
 repairable SRAMs with two spare rows and two spare I/Os each, on one 64 MHz
 clock. A logic BIST retests the cores without stored patterns, and a lock
 keeps the TAP shut on a field device until the tester proves that it holds the
-device's key. It targets IHP SG13G2.
+device's key. Failing memory reads can be uploaded for diagnosis, a power
+budget schedules the concurrent BIST runs, and the bus splits into two
+segments that stream side by side. It targets IHP SG13G2.
 
-This is release 1.1. It adds the logic BIST and the test-access lock to
-release 1.0. Every feature below is built and runs at the top level, the
-whole block is laid out at full size and proved equal to its RTL, and the
-known issues at the end list what is still open.
+This is release 1.2. It adds the fail-bitmap upload, the power-budgeted
+scheduler and the parallel bus segments to release 1.1. Every feature below is
+built and runs at the top level, the whole block is laid out at full size and
+proved equal to its RTL, and the known issues at the end list what is still
+open.
 
 ```
   TCK/TMS/TDI/TRST --> shk_tap --+--> shk_cfg setup network --> node, controller, collar, FIFO, loader, LBIST segments
@@ -28,6 +31,8 @@ known issues at the end list what is still open.
   shk_rep: repair chain through all 24 shadow registers, fuse manager --> OTP
   shk_lbist: PRPG --> scan-in of the selected cores (muxed with the nodes), MISR per core
   shk_auth: nonce --> PRESENT-128 challenge --> verify over AUTH --> TAP open or locked
+  shk_fbm: failing reads of the controllers --> fail entries --> pin pair 0, or shk_ist --> AXI buffer
+  shk_sched: group and logic BIST weights --> grants within the power budget
 ```
 
 The specification is `doc/interface.rst`, and the register map for software
@@ -46,14 +51,15 @@ test per group also under Verilator.
   with IDCODE, BYPASS, SETUP, PINBUS and AUTH. TDO and its enable pass through
   latches that open only while TCK is low. TRST and Test-Logic-Reset clear the
   pin-bus enable.
-- **Setup network.** 83 slots with separate configuration and status SIBs for
-  every node, controller, fault FIFO, collar, the loader and the logic BIST,
-  the global segment, the repair-chain slot and the signature slot. SIBs close
-  on a change of master, and the chain SIB is locked while a March or an
-  analysis runs or the loader owns the chain. A chain SIB closed by a change
-  of master, part-way through a scan or not, runs the fuse load again. The
-  closed path grew from 80 to 83 bits in every build, an interface change
-  from release 1.0.
+- **Setup network.** 88 slots with separate configuration and status SIBs for
+  every node, controller, fault FIFO, collar, the loader, the logic BIST, the
+  fail-bitmap unit and the scheduler, the global segment, the repair-chain
+  slot, the signature slot and the bus segment slot. SIBs close on a change
+  of master, and the chain SIB is locked while a March or an analysis runs or
+  the loader owns the chain. A chain SIB closed by a change of master,
+  part-way through a scan or not, runs the fuse load again. The closed path
+  grew from 83 to 88 bits in every build, an interface change from release
+  1.1, and the slots of a unit left out of a build read closed.
 - **Packet network.** Eight 16-channel nodes with field extraction at any bit
   offset, mask slices, shift range, compare on (sticky fail, saturating fail
   count) and compare off (responses written into the returned stream, and a
@@ -106,6 +112,24 @@ test per group also under Verilator.
   the verify's Update-DR cycle. One attempt per challenge, lock-out after
   three failures until reset, and relock by AUTH or APB, which clears the
   pin-bus enable. Neither the key nor the cipher state reaches TDO or APB.
+- **Fail-bitmap upload.** With diagnosis on for a controller, every failing
+  read also becomes a 128-bit fail entry with its controller, memory,
+  element, operation, row, column and failing bits, while the fault records
+  still go to the analysis. One entry register per controller sits behind a
+  room flop on the arbiter's take, and a round-robin serializer sends whole
+  entries either to pin pair 0 as eight framed words, or to a diagnosis
+  writer in the sequencer that writes each entry as one 4-beat burst into a
+  buffer given over APB, whether or not a sequence runs. Entries past a limit,
+  and memory-target entries with the writer disabled, locked, not built,
+  full or after an error, are counted as dropped and never hold the March. A
+  diagnosed controller stays busy until its last entry has left.
+- **Power-budgeted scheduler.** A 4-bit weight per collar and per core and a
+  budget. A start whose group or run weighs more than the budget is refused
+  and changes nothing else. Each March group and each logic BIST run asks for
+  a grant, and grants come in arrival order, one a cycle, while the running
+  total fits the budget. A waiting logic BIST run can be cancelled. With the
+  enable at 0 every request is granted at once and release 1.1's timing
+  holds.
 - **In-system sequencer.** SCAN, PLAY, WAIT, WAIT_DONE and END fetched over
   AXI4 in bursts of up to 8 beats with four outstanding, PLAY at one bus word
   per cycle on lane 0, lane 1 or, in parallel mode, one payload word a cycle
@@ -115,10 +139,10 @@ test per group also under Verilator.
   fuse commands behind a key, fail-log head and pop, and the status of every
   unit. The C header is hand-written and a test compiles it into the
   testbench's C side and uses its offsets.
-- **Build options.** `IST_EN`, `BIRA_EN`, `COMPARE_EN`, `LBIST_EN` and
-  `AUTH_EN` builds pass lint, elaboration and a smoke test. `BUS_SEGMENTS = 1`
-  builds the single bus of release 1.1 and passes lint, elaboration and the
-  network tests.
+- **Build options.** `IST_EN`, `BIRA_EN`, `COMPARE_EN`, `LBIST_EN`,
+  `AUTH_EN`, `FBM_EN` and `SCHED_EN` builds pass lint, elaboration and a smoke
+  test. `BUS_SEGMENTS = 1` builds the single bus of release 1.1 and passes
+  lint, elaboration and the network tests.
 
 ## Measured results
 
