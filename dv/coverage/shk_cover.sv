@@ -337,30 +337,6 @@ module shk_fbm_cover
 
 endmodule
 
-// DIAGNOSIS WRITER
-module shk_ist_diag_cover (
-    input logic clk,
-    input logic i_rst_n,
-    input logic take,
-    input logic active_r,
-    input logic i_enable,
-    input logic i_lock,
-    input logic full,
-    input logic o_error
-);
-
-  cover_diag_drop_disabled :
-  cover property (@(posedge clk) disable iff (!i_rst_n) take && !active_r && !i_enable);
-  cover_diag_drop_locked :
-  cover property (@(posedge clk) disable iff (!i_rst_n) take && !active_r && i_enable && i_lock);
-  cover_diag_drop_full :
-  cover property (@(posedge clk) disable iff (!i_rst_n)
-                  take && !active_r && i_enable && !i_lock && full);
-  cover_diag_error :
-  cover property (@(posedge clk) disable iff (!i_rst_n) o_error);
-
-endmodule
-
 // FAULT FIFOS
 module shk_fifo_cover (
     input logic clk,
@@ -788,7 +764,6 @@ bind shk_node shk_node_cover u_node_cover (.*);
 bind shk_mbc shk_mbc_cover u_mbc_cover (.*);
 bind shk_mbc_tag shk_mbc_tag_cover u_mbc_tag_cover (.*);
 bind shk_fbm shk_fbm_cover u_fbm_cover (.*);
-bind shk_ist_diag shk_ist_diag_cover u_ist_diag_cover (.*);
 bind shk_bira_fifo shk_fifo_cover u_fifo_cover (.*);
 bind shk_rep shk_fuse_cover u_fuse_cover (.*);
 bind shk_cfg shk_cfg_cover u_cfg_cover (.*);
