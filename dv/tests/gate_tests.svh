@@ -25,6 +25,7 @@ task automatic test_gate_reset_x();
   for (int cycle = 0; cycle < GATE_RESET_CYCLES; cycle++) begin
     @(negedge clk);
     gate_check_known("o_tbus_valid", 64'(o_tbus_valid), 1, cycle);
+    gate_check_known("o_tbus1_valid", 64'(o_tbus1_valid), 1, cycle);
     gate_check_known("o_tdo_en", 64'(o_tdo_en), 1, cycle);
     gate_check_known("o_core_scan_en", 64'(o_core_scan_en), NUM_NODES, cycle);
     gate_check_known("o_core_shift_en", 64'(o_core_shift_en), NUM_NODES, cycle);
