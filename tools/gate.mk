@@ -38,6 +38,7 @@ gate: $(or $(NETLIST),$(SYNTH_NETLIST))
 	  echo "fuse_repair_flow 13 table=default timeout=$(GATE_TIMEOUT)"; \
 	  echo "lbist_gate 91 table=default timeout=$(GATE_TIMEOUT)"; \
 	  echo "auth_gate 12 table=default timeout=$(GATE_TIMEOUT)"; \
+	  echo "fbm_default_table 25 table=default timeout=$(GATE_TIMEOUT)"; \
 	  echo "sched_bringup 1 table=default timeout=$(GATE_TIMEOUT)"; \
 	  echo "seg_pins_two_sets 1 table=default timeout=$(GATE_TIMEOUT)"; } > $(GATE_OUT)/gate.list
 	python3 dv/run_tests.py $(GATE_OUT)/gate.list --table default \
