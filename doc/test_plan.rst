@@ -498,3 +498,53 @@ reads them from ``IST_STATUS``.
      - a write of 1 to ``SCHED_CTRL.cancel``
    * - ``cover_sched_lbist_with_march``
      - a core shifts in the same cycle as a March access
+   * - ``cover_entry_wait_fifo_full``
+     - a diagnosed failing read waits while the fault FIFO is full
+   * - ``cover_entry_room_pause``
+     - a diagnosed failing read waits for its entry register
+   * - ``cover_tag_latency2_kept``
+     - a latency-2 collar's record register keeps its read's tag across a hold
+   * - ``cover_fbm_three_waiting``
+     - all three entry registers hold an entry at once
+   * - ``cover_fbm_back_to_back``
+     - the serializer starts an entry in the cycle after the last one ends
+   * - ``cover_fbm_early_room_take``
+     - a controller takes a read in the cycle its entry register empties
+   * - ``cover_fbm_past_limit``
+     - a failing read past the limit is counted as dropped
+   * - ``cover_fbm_limit_in_take``
+     - the limit is reached in the cycle of a take
+   * - ``cover_fbm_writer_waits``
+     - a memory-target entry waits for the writer
+   * - ``cover_diag_written``
+     - the writer gets the response of a written entry
+   * - ``cover_diag_drop_disabled``
+     - the writer drops an entry with its enable 0
+   * - ``cover_diag_drop_locked``
+     - the writer drops an entry with the sequencer lock set
+   * - ``cover_diag_overflow``
+     - the writer drops an entry into a full buffer
+   * - ``cover_diag_error``
+     - an entry's burst gets an error response
+   * - ``cover_diag_waits_result``
+     - an entry's burst waits while a result burst holds the write channel
+   * - ``cover_diag_waits_answer``
+     - an entry waits for the response of the one before
+   * - ``cover_sched_four_requests``
+     - four requests are made in one cycle
+   * - ``cover_sched_release_and_grant``
+     - a release and a grant in one cycle
+   * - ``cover_sched_heavy_holds_light``
+     - a waiting request that does not fit holds back a lighter one behind it
+   * - ``cover_sched_budget_full``
+     - the running total equals the budget
+   * - ``cover_sched_reset_waiting``
+     - ``i_rst_n`` while a request waits
+   * - ``cover_sched_ctrl_refused``
+     - a controller start refused for weight
+   * - ``cover_sched_lbist_refused``
+     - a logic BIST start refused for weight
+   * - ``cover_sched_cancel_waiting``
+     - a cancel ends a waiting logic BIST run
+   * - ``cover_sched_cancel_at_grant``
+     - a cancel in the cycle of the logic BIST's grant
