@@ -236,6 +236,26 @@ states its depth.
   stalls and answers freely). With the subordinate stalling an address or a
   beat at most one cycle and answering within two, no entry waits 26 cycles
   (depth 48).
+- Every failing read that a controller takes reaches the arbiter's output
+  with its slot, row, failing bits, element, operation and column, at read
+  latency 1 and 2 and across holds (unbounded, three collars). Its cover run
+  reaches a latency-2 read tagged across a hold (depth 18).
+- The fail-bitmap unit sends each controller's entries once and in order,
+  with ``busy`` and ``empty`` as the specification gives them, and on the pins
+  a controller's room bit is low for at most 23 cycles (unbounded). Its cover
+  run reaches three entries waiting at once and the limit reached in a take
+  (depth 40).
+- The scheduler's running total never exceeds the budget, each granted weight
+  is released exactly once, grants follow arrival order with the tie order
+  controller 0, 1, 2, logic BIST, and every request is granted within
+  ``3 D + 1`` cycles when every grant is released within ``D`` cycles
+  (unbounded, ``D`` = 3, two members per requester, the configuration held
+  while anything waits or runs).
+- In parallel mode every valid word of pin pair ``s`` or lane ``s`` reaches
+  segment ``s``'s first node once, in order and in the next cycle, and no word
+  crosses from node 3 to node 4, and pin pair 0 returns the fail entries
+  in place of segment 0's words when they are selected (unbounded, free pins,
+  lanes, node outputs and slot scans).
 
 Each of these properties also runs in the simulator in ``make test``, as
 concurrent assertions in the RTL or in checker modules under ``dv/checkers``
@@ -245,8 +265,11 @@ that are bound into the top testbench: the node's stimulus order
 of the fuse words read (``rep_chain_check``), every failing read reaching
 the fault FIFO once and in order through the hold (``hold_check``), the
 logic BIST's loads, captures, window, overrun bits, scan-in and MISRs against
-each accepted start (``lbist_check``), and the lock against a model of its
-states with its own PRESENT-128, with the TAP's gating (``auth_check``). The gate
+each accepted start (``lbist_check``), the lock against a model of its
+states with its own PRESENT-128, with the TAP's gating (``auth_check``), and
+each controller's entries leaving the fail-bitmap unit once and in order with
+their tags (``fbm_check``). The scheduler's and the pipe's properties are
+assertions in their RTL. The gate
 netlist runs leave the checkers out.
 
 Coverage
