@@ -229,8 +229,11 @@ Against the architecture's estimates (not targets), `make synth` reports:
   run (0.02 ns to 0.18 ns in earlier builds), and the layout meets every path
   at the slow corner with at least 1.66 ns to spare.
 - **Area over estimates.** The engine, the fuse manager, the controller, the
-  setup-network top, the lock and the logic BIST's port multiplexers are over
-  the architecture's estimates, as listed above. The 152 multiplexers of the
+  setup-network top, the lock, the logic BIST's port multiplexers, the
+  scheduler and the diagnosis writer are over the architecture's estimates, as
+  listed above. The scheduler checks each controller's groups at the start
+  with an adder tree of its own per requester, and the writer's beat
+  multiplexer, address adder and buffer compare take most of its cells. The 152 multiplexers of the
   core ports take two cells each in this library, and the lock's flops need a
   multiplexer each to hold, which the estimates left out. About 1,870 of the engine's 1,960 flip-flops are its 8 x 234-bit
   candidate store. The library has no enable flip-flop, so every stored bit
@@ -293,6 +296,29 @@ Against the architecture's estimates (not targets), `make synth` reports:
   line of the top that is not logic BIST logic (the controllers' start
   block), and no row lies on the multiplexers, which take none of the draw's
   operators.
+- **Planted bugs closed by proof.** Two of the four rows drawn on the bus
+  segments (M047, M049) change values that no output can show, a reset value
+  of pin pair 1's return register that serial mode masks and the output of
+  the slot that is locked in the one-segment build, so they are closed by
+  equivalence proofs rather than by tests.
+- **Diagnosis limits.** The hold bound of the memory target is stated in
+  writer transactions, not cycles. The writer's wait is checked only to depth
+  48 against a subordinate that stalls at most one cycle and answers within
+  two, where no entry waits 26 cycles, and a count by hand puts the worst case
+  near 30 cycles. No test saturates the uploaded or dropped counts at 65,535,
+  or changes the fail-bitmap configuration while a diagnosed controller is
+  busy, which the specification does not allow.
+- **Scheduler limits.** The scheduler's proof assumes that the requesters keep
+  their protocol (a request held until its grant, configuration unchanged
+  while anything waits), which the controllers' and the logic BIST's own
+  assertions check in simulation only. The port monitor of the tests places a
+  group's grant two cycles before its first access, which holds only while
+  the fault FIFO does not pause the group before that access. A second start
+  during the start check and two cancels in one cycle are not tested.
+- **Bus segment slot shifts in place.** Like every configuration segment, the
+  bus segment slot is shifted in place, so a scan that passes through the
+  open slot while a pattern set streams changes the mode bit by bit. The
+  specification says so. An update stage would cost about 25 flip-flops.
 - **Verilator build.** The testbench's C++ is compiled without optimization
   to keep the build short. Verilator inlines every test of a group into one
   function, and the largest (the packet-network tests) takes about 4.3 GiB to
