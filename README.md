@@ -148,16 +148,16 @@ test per group also under Verilator.
 
 | Figure | Result | Target | Make target |
 | --- | --- | --- | --- |
-| Node, 16 channels | 2,214 cells | at most 2,500 | `make synth` |
-| Collar, 16K x 64 | 479 cells | at most 600 | `make synth` |
-| Collar, 4K x 64 | 455 cells | at most 600 | `make synth` |
-| Collar, 1K x 32 | 326 cells | at most 600 | `make synth` |
-| Whole block, synthesis | 86,633 cells, clock met by 0.83 ns (synthesis estimate, slow corner) | 64 MHz | `make synth` |
-| Timing margin | the same design still meets a 14.06 ns clock (90 % of the period), by 0.06 ns | 10 % of the period on every path | `make synth` |
-| Whole block, layout | every net routed (126,350), no router DRC violation, worst setup slack 1.666 ns (slow corner) and 2.283 ns (fast), worst hold slack 0.565 ns (slow) and 0.031 ns (fast) | no negative slack at 64 MHz, slow and fast corners | `make pnr` |
-| Hold loop, layout | setup 1.666 ns and hold 4.748 ns (slow corner), setup 5.410 ns and hold 2.997 ns (fast) | no negative slack | `make pnr` |
+| Node, 16 channels | 2,175 cells | at most 2,500 | `make synth` |
+| Collar, 16K x 64 | 466 cells | at most 600 | `make synth` |
+| Collar, 4K x 64 | 446 cells | at most 600 | `make synth` |
+| Collar, 1K x 32 | 331 cells | at most 600 | `make synth` |
+| Whole block, synthesis | 91,451 cells, clock met by 0.20 ns (synthesis estimate, slow corner) | 64 MHz | `make synth` |
+| Timing margin | the same design still meets a 14.06 ns clock (90 % of the period), by 0.05 ns | 10 % of the period on every path | `make synth` |
+| Whole block, layout | every net routed (131,747), no router DRC violation, worst setup slack 1.831 ns (slow corner) and 2.369 ns (fast), worst hold slack 0.554 ns (slow) and 0.131 ns (fast) | no negative slack at 64 MHz, slow and fast corners | `make pnr` |
+| Hold loop, layout | setup 1.831 ns and hold 4.065 ns (slow corner), setup 5.485 ns and hold 2.704 ns (fast) | no negative slack | `make pnr` |
 | Routed netlist equal to the RTL | equivalent, in two proofs (synthesized netlist to RTL, routed to synthesized netlist) | equivalent, no undecided result | `make equiv` |
-| Netlist in the simulator | `fuse_repair_flow` (seed 13), `lbist_gate`, `auth_gate` and `gate_reset_x` pass on the synthesized netlist, default table | one top-level test through every unit, an unlock and a logic BIST run, every control output known after reset from x | `make gate` |
+| Netlist in the simulator | `fuse_repair_flow` (seed 13), `lbist_gate`, `auth_gate`, `fbm_default_table`, `sched_bringup`, `seg_pins_two_sets` and `gate_reset_x` pass on the synthesized netlist, default table | one top-level test through every unit, an unlock, a logic BIST run, a diagnosed March, a scheduled test and a parallel-mode test, every control output known after reset from x | `make gate` |
 | Logic BIST run time | equal to the specification's formula `2 + (N + 1) L + sum(2 + w_k + d_k)` in every run, 7 cycles for L = 1, N = 1 and an acknowledge after one cycle, up to 48 in the longer runs | the formula | `make test` (`lbist_timing`) |
 | Logic BIST signatures | equal to the C model's on every core, over four seeds and L equal to, shorter and longer than the chains | the C model | `make test` (`lbist_signatures`, `lbist_inject`) |
 | Lock response after a verify | the status scanned right after the verify at TCK = clk/4 shows the TAP open. Ready reads 0 over APB 31 cycles after the nonce is taken and 1 at 34 | the final status at the next Capture-DR, ready from 33 cycles | `make test` (`auth_unlock`) |
@@ -173,12 +173,12 @@ test per group also under Verilator.
 | Line and branch coverage of the RTL | 97.8 % of lines (899 of 919), 99.8 % of branches (635 of 636), all 87 cover points hit, with the exclusions of `dv/coverage/exclusions.txt` | at least 90 % | `make coverage` |
 | Planted bugs | 33 of 38 killed, 5 proved equivalent, none waived | every row killed or proved, at most two waived | `make mutants` |
 
-The layout of `make pnr` holds 122,916 cells (1.81 mm² of cells, 65.4 % of a
-1,705 um square die) after the clock tree, port buffers and hold repair. Its
-report also gives the reset at 3.911 ns of setup and 0.287 ns of hold slack at
+The layout of `make pnr` holds 128,296 cells (1.89 mm² of cells, 64.8 % of a
+1,750 um square die) after the clock tree, port buffers and hold repair. Its
+report also gives the reset at 2.512 ns of setup and 0.398 ns of hold slack at
 the worst corners, and the two paths that synthesis flags as the tightest:
-memory read data into a controller's address index (3.631 ns at the slow
-corner) and the fuse manager's walk field into the OTP address (4.248 ns).
+memory read data into a controller's address index (3.377 ns at the slow
+corner) and the fuse manager's walk field into the OTP address (3.728 ns).
 
 `make formal` proves, at small sizes, that the analysis candidate update
 covers every record and never assigns a spare twice, that the engine feeds
@@ -200,10 +200,10 @@ proof are unbounded. The same properties run in every `make test` as
 concurrent assertions, in the RTL or in the checkers of `dv/checkers`.
 
 `make synth` reports the hold loop (from `i_mem_rdata` through compare, grant
-and hold to `o_mem_ce`) at 1.42 ns of slack by its estimate, and the worst
+and hold to `o_mem_ce`) at 0.875 ns of slack by its estimate, and the worst
 path through the TAP, from the lock state through the TAP's ownership, the
-setup network's change of master and the restarted fuse load to the OTP
-address, at 1.20 ns with an ideal clock before repair. Synthesis spends
+setup network's change of master and the restarted fuse load to the OTP, at
+1.233 ns with an ideal clock before repair. Synthesis spends
 spare slack on area, which is why the margin is checked by the build at 90 %
 of the period.
 
@@ -211,23 +211,27 @@ Against the architecture's estimates (not targets), `make synth` reports:
 
 | Unit | Cells | Estimate |
 | --- | --- | --- |
-| Analysis engine, each | 10,224 | 6,000 |
+| Analysis engine, each | 10,235 | 6,000 |
 | Fuse manager | 4,274 | 2,000 |
-| March controller, each | 3,243 | 1,500 |
-| Setup-network top | 1,103 | 600 |
-| Sequencer | 3,468 | 4,000 |
-| Registers | 776 | 1,200 |
+| March controller, each | 3,307 | 1,500 |
+| Setup-network top | 1,157 | 600 |
+| Sequencer | 3,593 | 4,000 |
+| Diagnosis writer | 437 | 300 |
+| Registers | 1,254 | 1,200 |
 | TAP | 251 | 400 |
-| Logic BIST | 2,236 | 2,500 |
-| Logic BIST port multiplexers | 348 | 150 |
-| Test-access lock | 1,759 | 1,600 |
+| Logic BIST | 2,260 | 2,500 |
+| Logic BIST port multiplexers | 347 | 150 |
+| Test-access lock | 1,766 | 1,600 |
+| Fail-bitmap unit | 1,836 | 2,000 |
+| Scheduler | 1,657 | 1,000 |
+| Pipe with both bus segments | 500 | 400 for the bus segments |
 
 ## Known issues
 
 - **Synthesis margin.** The build at 90 % of the period meets its clock by
-  0.06 ns. Synthesis trades that slack against area differently from run to
+  0.05 ns. Synthesis trades that slack against area differently from run to
   run (0.02 ns to 0.18 ns in earlier builds), and the layout meets every path
-  at the slow corner with at least 1.66 ns to spare.
+  at the slow corner with at least 1.83 ns to spare.
 - **Area over estimates.** The engine, the fuse manager, the controller, the
   setup-network top, the lock, the logic BIST's port multiplexers, the
   scheduler and the diagnosis writer are over the architecture's estimates, as
@@ -244,9 +248,10 @@ Against the architecture's estimates (not targets), `make synth` reports:
   area, mostly hold buffers for the 0.2 ns hold margin at the fast corner,
   because nearly every register's feedback path is short. Hold repair stops
   at its buffer limit and the rest is repaired after global routing, so the
-  fast-corner hold slack of 0.031 ns (from a system request pin to a macro
-  enable) is below the margin the repair aims for, though not negative. At 60 % core utilization hold failed by 0.039 ns, so
-  the layout keeps 50 %.
+  fast-corner hold slack of 0.131 ns (from a collar's shadow register to its
+  macro's spare-row port) is below the margin the repair aims for, though not
+  negative. At 60 % core utilization hold failed by 0.039 ns in release 1.0,
+  so the layout keeps 50 %, and the die grew with the block.
 - **No sign-off beyond the router.** No KLayout DRC or LVS was run on the
   layout and no metal density fill was added.
 - **Equivalence limits.** The routed netlist is proved equal to the RTL
