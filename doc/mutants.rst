@@ -77,7 +77,7 @@ line is gone.
    "M051", "fbm", "rtl/shk_fbm.sv:311", "end else if (cfg_written) begin", "end else if (!(cfg_written)) begin", "fbm_smoke_pins", "killed"
    "M052", "fbm", "rtl/shk_ist_diag.sv:190", "end else if (diag_aw_done) begin", "end else if (!(diag_aw_done)) begin", "fbm_smoke_writer_busy", "killed"
    "M053", "fbm", "rtl/shk_fbm.sv:271", "send_r <= 1'b1;", "send_r <= 1'b0;", "fbm_smoke_pins", "killed"
-   "M054", "fbm", "rtl/shk_ist_diag.sv:170", "active_r <= 1'b0;", "active_r <= 1'b1;", "fbm_smoke_writer", "killed"
+   "M054", "fbm", "rtl/shk_ist_diag.sv:172", "active_r <= 1'b0;", "active_r <= 1'b1;", "fbm_smoke_writer", "killed"
 
 Checkers on planted bugs
 ------------------------

@@ -243,8 +243,8 @@ states its depth.
 - The fail-bitmap unit sends each controller's entries once and in order,
   with ``busy`` and ``empty`` as the specification gives them, and on the pins
   a controller's room bit is low for at most 23 cycles (unbounded). Its cover
-  run reaches three entries waiting at once and the limit reached in a take
-  (depth 40).
+  run reaches three entries waiting at once, the limit reached in a take and
+  a room bit low for 15 cycles on the pins (depth 44).
 - The scheduler's running total never exceeds the budget, each granted weight
   is released exactly once, grants follow arrival order with the tie order
   controller 0, 1, 2, logic BIST, and every request is granted within

@@ -35,7 +35,7 @@ proofs=(
   "fbm_tag unbounded"
   "fbm_tag_cover depth 18"
   "fbm unbounded"
-  "fbm_cover depth 40"
+  "fbm_cover depth 44"
   "ist_diag unbounded"
   "ist_diag_wait depth 48"
   "mutant_m047 unbounded"
