@@ -170,8 +170,12 @@ test per group also under Verilator.
 | PLAY rate at AXI read latency 16 | 1.00 bus word per cycle | one word per cycle | `make test` (`ist_play_rate`) |
 | Split six-core set, two bus segments, P = 24 | 95.36 % on each segment, 7 words of overhead per pattern, 774 of 1,510 serial cycles (51.3 %), the same from the pins and from the sequencer at AXI read latency 16, no overrun with every acknowledge at the released limit | at least 95 % per segment, at most 8 words, at most 55 % of the serial cycles | `make seg-figures` (`seg_split_pins`, `seg_split_ist`) |
 | Two-lane PLAY at AXI read latency 16 | 1.00 bus word per cycle on each lane, no gap after the first word | no gap on either lane | `make test` (`seg_play_rate`) |
+| Fail entries on the pins, three controllers uploading | 24.3 to 24.5 cycles per entry of each controller, a failing read waits at most 23 cycles for its entry register, every entry equal to the C model's | 8 cycles an entry, 24 per controller with three uploading, at most the specification's 23 | `make test` (`fbm_pins_rate`, `fbm_pins_faults`) |
+| Fail entries in memory | 399 entries into a buffer across 4 KB boundaries, no burst across one, every entry equal to the C model's | no burst across 4 KB, the C model | `make test` (`fbm_mem_boundary`) |
+| Scheduler grants, four requests in one cycle, a budget that never binds | granted 11, 12, 13 and 14 cycles after the Update-DR, one to four cycles after their requests, every March C- group in 10N cycles | each grant within five cycles, 10N + 64 | `make test` (`sched_four`) |
+| Scheduler with a budget that binds | the running weight at the ports reaches the budget and never exceeds it, every grant in the C model's cycle and order | never above the budget, arrival order | `make test` (`sched_binding`) |
 | Line and branch coverage of the RTL | 97.8 % of lines (899 of 919), 99.8 % of branches (635 of 636), all 87 cover points hit, with the exclusions of `dv/coverage/exclusions.txt` | at least 90 % | `make coverage` |
-| Planted bugs | 33 of 38 killed, 5 proved equivalent, none waived | every row killed or proved, at most two waived | `make mutants` |
+| Planted bugs | 43 of 50 killed, 7 proved equivalent, none waived | every row killed or proved, at most two waived | `make mutants` |
 
 The layout of `make pnr` holds 128,296 cells (1.89 mm² of cells, 64.8 % of a
 1,750 um square die) after the clock tree, port buffers and hold repair. Its
@@ -341,10 +345,12 @@ Against the architecture's estimates (not targets), `make synth` reports:
 
 The test command, which CI runs:
 
-    make lint test elab mutants formal coverage
+    python3 scripts/ci_stages.py lint test elab mutants formal coverage
 
-CI runs these stages side by side through `scripts/ci_stages.py`, which gives
-each stage a share of the cores and prints its wall-clock and processor time.
+It runs the make targets of the same names side by side, gives each a share
+of the cores and prints each stage's wall-clock and processor time. `make
+lint test elab mutants formal coverage` runs the same checks one after the
+other.
 
 A test group is a file `dv/tests/GROUP_tests.svh` with a task
 `run_GROUP_test`, which `dv/tb/shk_tb.sv` includes and calls, and a list
