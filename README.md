@@ -199,8 +199,17 @@ loads 2 to `N + 1` and ends each capture within the window or with overrun
 (`L` up to 3, `N` up to 2, two cores), and that the lock opens only on the
 encryption of a fresh challenge from the nonce source, locks out after three
 failures for good, and leaves the TAP owning nothing and the pin bus disabled
-while not open (a three-round cipher behind the TAP's pins). All but the node
-proof are unbounded. The same properties run in every `make test` as
+while not open (a three-round cipher behind the TAP's pins). For release 1.2
+it proves that every failing read a controller takes reaches the arbiter with
+its slot, row, bits, element, operation and column at read latency 1 and 2,
+that the fail-bitmap unit sends each controller's entries once and in order
+and keeps a controller's room bit low for at most 23 cycles on the pins, that
+the diagnosis writer and the result writer share the write channel burst by
+burst with every entry counted once, that the scheduler's total never exceeds
+the budget, every weight is released once and grants follow arrival order
+within their bound, and that in parallel mode every word of a pin pair or
+lane reaches its own segment only. All but the node proof and the writer's
+wait check (depth 48) are unbounded. The same properties run in every `make test` as
 concurrent assertions, in the RTL or in the checkers of `dv/checkers`.
 
 `make synth` reports the hold loop (from `i_mem_rdata` through compare, grant
