@@ -347,8 +347,17 @@ Against the architecture's estimates (not targets), `make synth` reports:
   its tests belongs to, which cut its C++ from about 240 MB to as little as
   90 MB. The build with the default parameters keeps every group, and it
   serves both the Verilator entries of `make test` and `make coverage`.
-  `make coverage` takes about 27 minutes on eight cores, and the whole
-  CI run about 47 minutes, above the half hour it aims at.
+- **CI time.** The last `.ci/run` on a fresh clone with an empty HOME, on
+  eight cores, took 2 minutes for lint, 6 seconds for elaboration, 20 for
+  the proofs (17 minutes of processor time), 29 for the tests (71) and 29
+  for the planted bugs (65). Its coverage stage builds 13 Verilator models
+  two at a time, with two compile jobs each because of the memory a job
+  takes, and its tests wait until every build is done, so it had not ended
+  50 minutes after the start. The whole run is therefore above an hour,
+  against the half hour aimed at, and its processor time of about three and
+  a half hours is too much for a two-core machine to stay inside CI's two
+  hours with certainty. Running the coverage tests as their builds finish,
+  and fewer parameter builds in coverage, are the next steps.
 
 ## Building and testing
 
