@@ -371,6 +371,9 @@ def build_one(build, args, check_command, model_archive):
         command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
                    "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
                    "--timescale", "1ns/1ps", "-j", str(args.compile_jobs), "--output-groups", "0",
+                   # The testbench's tasks and functions are kept out of line (no_inline_task),
+                   # and they read the testbench's signals, which Verilator reports as IMPURE.
+                   "-Wno-IMPURE",
                    "--top-module", build.top,
                    "-Mdir", build.folder, "-o", "V" + build.top,
                    # The testbench's C++ is large, and optimizing it costs more build time

@@ -53,14 +53,14 @@ typedef struct packed {
 // The station derives each device key from its identity and a master key.
 localparam logic [127:0] AUTH_MASTER_KEY = 128'h5EC2_E7A1_0B5E_4D1C_93F0_2A6B_7C88_D104;
 
-function automatic logic [127:0] auth_device_key(logic [63:0] identity);
+function automatic logic [127:0] auth_device_key(logic [63:0] identity); /*verilator no_inline_task*/
   logic [127:0] key;
   key[127:64] = auth_derive_key(AUTH_MASTER_KEY[127:64], AUTH_MASTER_KEY[63:0], identity, 1);
   key[63:0] = auth_derive_key(AUTH_MASTER_KEY[127:64], AUTH_MASTER_KEY[63:0], identity, 0);
   return key;
 endfunction
 
-function automatic logic [63:0] auth_response(logic [127:0] key, logic [63:0] challenge);
+function automatic logic [63:0] auth_response(logic [127:0] key, logic [63:0] challenge); /*verilator no_inline_task*/
   return auth_encrypt(key[127:64], key[63:0], challenge);
 endfunction
 
@@ -168,7 +168,7 @@ longint auth_exit1_dr_pin = -1;
 int auth_update_dr_count = 0;
 int auth_exit1_dr_count = 0;
 
-function automatic tap_follow_t tap_follow_next(tap_follow_t state, logic tms);
+function automatic tap_follow_t tap_follow_next(tap_follow_t state, logic tms); /*verilator no_inline_task*/
   case (state)
     TAPF_RESET: return tms ? TAPF_RESET : TAPF_IDLE;
     TAPF_IDLE: return tms ? TAPF_SELECT_DR : TAPF_IDLE;
@@ -207,7 +207,7 @@ end
 
 // Waits for the next edge into Exit1-DR and returns the cycle of the Update-DR
 // edge that the driver gives one TCK period later.
-task automatic auth_next_update_pin(output longint update_pin);
+task automatic auth_next_update_pin(output longint update_pin); /*verilator no_inline_task*/
   int count;
   count = auth_exit1_dr_count;
   wait (auth_exit1_dr_count != count);
@@ -218,7 +218,7 @@ endtask
 auth_dr_t auth_last;  // the latest capture
 
 task automatic auth_scan(input logic [2:0] command, input logic [63:0] field,
-                         output auth_dr_t captured);
+                         output auth_dr_t captured); /*verilator no_inline_task*/
   logic [4095:0] din;
   logic [4095:0] dout;
   auth_dr_t word;
@@ -235,7 +235,7 @@ task automatic auth_scan(input logic [2:0] command, input logic [63:0] field,
   auth_last = captured;
 endtask
 
-function automatic string auth_text(auth_dr_t value);
+function automatic string auth_text(auth_dr_t value); /*verilator no_inline_task*/
   return $sformatf("state %0d failures %0d ready %b field %h command %0d", value.state,
                    value.failures, value.ready, value.field, value.command);
 endfunction
@@ -243,7 +243,7 @@ endfunction
 // Checks a capture. A negative expectation is not compared, and field is
 // compared only when check_field is set.
 function automatic void auth_expect(auth_dr_t value, int state, int failures, int ready,
-                                    logic [63:0] field, bit check_field, string step);
+                                    logic [63:0] field, bit check_field, string step); /*verilator no_inline_task*/
   bit bad;
   bad = $isunknown(value[7:0]) || value.command !== AUTH_CMD_NONE;
   if (state >= 0 && value.state !== 2'(state)) bad = 1'b1;
@@ -257,11 +257,11 @@ function automatic void auth_expect(auth_dr_t value, int state, int failures, in
   end
 endfunction
 
-task automatic auth_read(output auth_dr_t value);
+task automatic auth_read(output auth_dr_t value); /*verilator no_inline_task*/
   auth_scan(AUTH_CMD_NONE, 64'($urandom()), value);
 endtask
 
-task automatic auth_check(input int state, input int failures, input int ready, input string step);
+task automatic auth_check(input int state, input int failures, input int ready, input string step); /*verilator no_inline_task*/
   auth_dr_t value;
   auth_read(value);
   auth_expect(value, state, failures, ready, '0, 1'b0, step);
@@ -269,7 +269,7 @@ endtask
 
 // Requests a challenge and waits for ready, which must rise exactly 33 cycles
 // after the nonce is taken. Returns the nonce the source handed over.
-task automatic auth_challenge(output logic [63:0] challenge, input int limit = 4000);
+task automatic auth_challenge(output logic [63:0] challenge, input int limit = 4000); /*verilator no_inline_task*/
   auth_dr_t value;
   int takes;
   longint issued;
@@ -288,7 +288,7 @@ endtask
 
 // AUTH_STATUS.ready around t + 33, read over APB. A register read may show the
 // value of its setup cycle, so the reads keep one cycle away from the edge.
-task automatic auth_expect_ready_edge(input longint taken);
+task automatic auth_expect_ready_edge(input longint taken); /*verilator no_inline_task*/
   logic [31:0] status;
   auth_status_at(taken + AUTH_CIPHER_CYCLES - 2, status);
   if (status[4] !== 1'b0) begin
@@ -303,7 +303,7 @@ task automatic auth_expect_ready_edge(input longint taken);
 endtask
 
 // AUTH_STATUS read with its access phase in a given cycle, or the next free one
-task automatic auth_status_at(input longint cycle, output logic [31:0] status);
+task automatic auth_status_at(input longint cycle, output logic [31:0] status); /*verilator no_inline_task*/
   logic slverr;
   if (cycle >= 0 && bus_cycle >= cycle - 1) begin
     tb_error($sformatf("AUTH_STATUS read for cycle %0d comes too late", cycle));
@@ -316,7 +316,7 @@ task automatic auth_status_at(input longint cycle, output logic [31:0] status);
 endtask
 
 task automatic auth_status_expect(input int state, input int failures, input int ready,
-                                  input string step);
+                                  input string step); /*verilator no_inline_task*/
   logic [31:0] status;
   auth_status_at(-1, status);
   if (status[31:5] !== '0 || status[1:0] !== 2'(state) || status[3:2] !== 2'(failures) ||
@@ -328,7 +328,7 @@ endtask
 
 // Verify with a given response. Returns the capture of the scan after it,
 // taken at once.
-task automatic auth_verify(input logic [63:0] response, output auth_dr_t after);
+task automatic auth_verify(input logic [63:0] response, output auth_dr_t after); /*verilator no_inline_task*/
   auth_dr_t value;
   int settle;
   settle = tap_settle_cycles;
@@ -339,7 +339,7 @@ task automatic auth_verify(input logic [63:0] response, output auth_dr_t after);
 endtask
 
 // APB RELOCK
-task automatic auth_apb_relock(input longint cycle = -1);
+task automatic auth_apb_relock(input longint cycle = -1); /*verilator no_inline_task*/
   logic [31:0] rdata;
   logic slverr;
   if (cycle >= 0 && bus_cycle >= cycle - 1) tb_error($sformatf("relock for cycle %0d is late", cycle));
@@ -349,7 +349,7 @@ endtask
 
 // The TAP model follows an entry into the locked state: the enable clears and
 // the TAP owns nothing, so an owned network closes.
-function automatic void auth_model_locked();
+function automatic void auth_model_locked(); /*verilator no_inline_task*/
   if (tap_owns()) net_close_all();
   tap_pinbus_model = 1'b0;
 endfunction
@@ -361,7 +361,7 @@ logic [127:0] auth_key;
 logic [63:0] auth_identity;
 
 task automatic auth_power_up(input bit enable, input logic [63:0] identity,
-                             input logic [127:0] key = '0, input bit own_key = 1'b0);
+                             input logic [127:0] key = '0, input bit own_key = 1'b0); /*verilator no_inline_task*/
   auth_identity = identity;
   auth_key = own_key ? key : auth_device_key(identity);
   tap_settle_cycles = 4;
@@ -383,7 +383,7 @@ endtask
 
 // Reads the identity, derives the key, takes a challenge and answers it.
 // The device must then be open.
-task automatic auth_unlock(input string step);
+task automatic auth_unlock(input string step); /*verilator no_inline_task*/
   auth_dr_t value;
   logic [63:0] challenge;
   logic [127:0] key;
@@ -403,7 +403,7 @@ endtask
 // PIN STREAM
 // Counting words on the pins with every node deselected, so each returns
 // unchanged after the idle latency. The bus model is off meanwhile.
-function automatic void auth_pins_start(int words);
+function automatic void auth_pins_start(int words); /*verilator no_inline_task*/
   bus_check = 1'b0;
   node_check = 1'b0;
   bus_stream.delete();
@@ -416,7 +416,7 @@ endfunction
 // Words on the pins up to cycle last_taken must have returned, and none from
 // cycle first_ignored on.
 task automatic auth_pins_check(input longint last_taken, input longint first_ignored,
-                               input string step);
+                               input string step); /*verilator no_inline_task*/
   int latency;
   longint pin;
   bit seen[$];
@@ -449,7 +449,7 @@ endtask
 
 // Words on the pins that must be ignored, in a range that the sequencer words
 // of these tests never use, so a taken pin word stands out in the returned stream.
-function automatic void auth_pins_ignored_start(int words);
+function automatic void auth_pins_ignored_start(int words); /*verilator no_inline_task*/
   bus_check = 1'b0;
   node_check = 1'b0;
   bus_stream.delete();
@@ -458,7 +458,7 @@ function automatic void auth_pins_ignored_start(int words);
   bus_playing = 1'b1;
 endfunction
 
-function automatic void auth_sequencer_words(int count, output logic [BUS_WIDTH-1:0] words[$]);
+function automatic void auth_sequencer_words(int count, output logic [BUS_WIDTH-1:0] words[$]); /*verilator no_inline_task*/
   logic [BUS_WIDTH-1:0] word;
   words.delete();
   repeat (count) begin
@@ -468,7 +468,7 @@ function automatic void auth_sequencer_words(int count, output logic [BUS_WIDTH-
 endfunction
 
 // Every word returned so far must be the next word of the PLAY.
-function automatic int auth_played_prefix(logic [BUS_WIDTH-1:0] played[$], string step);
+function automatic int auth_played_prefix(logic [BUS_WIDTH-1:0] played[$], string step); /*verilator no_inline_task*/
   foreach (bus_returned[i]) begin
     if (i >= played.size() || bus_returned[i].data !== played[i]) begin
       tb_error($sformatf("%s: returned word %0d is %h in cycle %0d, the PLAY has %s", step, i,
@@ -480,7 +480,7 @@ function automatic int auth_played_prefix(logic [BUS_WIDTH-1:0] played[$], strin
   return bus_returned.size();
 endfunction
 
-task automatic auth_expect_running(input string step);
+task automatic auth_expect_running(input string step); /*verilator no_inline_task*/
   logic [31:0] status;
   reg_read("IST_STATUS", status);
   if (reg_get(status, "IST_STATUS.busy") != 1) begin

@@ -17,26 +17,26 @@ typedef logic [127:0] fbm_entry_t;
 // STATUS SEGMENT
 localparam int FBM_EMPTY = 0;
 
-function automatic int fbm_uploaded(logic [1023:0] status);
+function automatic int fbm_uploaded(logic [1023:0] status); /*verilator no_inline_task*/
   return int'(status[16:1]);
 endfunction
 
-function automatic int fbm_dropped(logic [1023:0] status);
+function automatic int fbm_dropped(logic [1023:0] status); /*verilator no_inline_task*/
   return int'(status[32:17]);
 endfunction
 
 // ENTRIES
-function automatic fbm_entry_t fbm_model_entry(int m, int index);
+function automatic fbm_entry_t fbm_model_entry(int m, int index); /*verilator no_inline_task*/
   fbm_entry_t entry;
   for (int p = 0; p < 4; p++) entry[32*p+:32] = 32'(march_entry_word(m, index, p));
   return entry;
 endfunction
 
-function automatic int fbm_entry_memory(fbm_entry_t entry);
+function automatic int fbm_entry_memory(fbm_entry_t entry); /*verilator no_inline_task*/
   return SLOTS_PER_CONTROLLER * int'(entry[13:12]) + int'(entry[16:14]);
 endfunction
 
-function automatic string fbm_entry_text(fbm_entry_t entry);
+function automatic string fbm_entry_text(fbm_entry_t entry); /*verilator no_inline_task*/
   return $sformatf(
       "{sync %h controller %0d slot %0d element %0d operation %0d row %0d column %0d bits %h%s}",
       entry[11:0],
@@ -52,7 +52,7 @@ function automatic string fbm_entry_text(fbm_entry_t entry);
 endfunction
 
 // Model entries of the controllers in mask
-function automatic int fbm_model_total(int mask);
+function automatic int fbm_model_total(int mask); /*verilator no_inline_task*/
   int total = 0;
   for (int m = 0; m < MEMORIES; m++) begin
     if (mask[m/SLOTS_PER_CONTROLLER]) total += march_entry_count(m);
@@ -67,20 +67,20 @@ fbm_entry_t fbm_entries[MEMORIES][$];
 longint fbm_entry_cycle[MEMORIES][$];
 int fbm_errors = 0;
 
-function automatic void fbm_error(string msg);
+function automatic void fbm_error(string msg); /*verilator no_inline_task*/
   fbm_errors++;
   if (fbm_errors <= FBM_ERROR_PRINTS) tb_error(msg);
   else if (fbm_errors == FBM_ERROR_PRINTS + 1) tb_error("further fail-entry errors not printed");
 endfunction
 
-function automatic void fbm_clear_got();
+function automatic void fbm_clear_got(); /*verilator no_inline_task*/
   for (int m = 0; m < MEMORIES; m++) begin
     fbm_entries[m].delete();
     fbm_entry_cycle[m].delete();
   end
 endfunction
 
-function automatic void fbm_take(fbm_entry_t entry, longint cycle, string where);
+function automatic void fbm_take(fbm_entry_t entry, longint cycle, string where); /*verilator no_inline_task*/
   int m;
   if (entry[11:0] !== FBM_SYNC || entry[13:12] == 2'd3 || $isunknown(entry)) begin
     fbm_error($sformatf("%s: no entry, %s", where, fbm_entry_text(entry)));
@@ -112,7 +112,7 @@ end
 // Frames the recorded words in groups of eight, each in eight consecutive
 // cycles with the sync field in word 0. With whole set, a partial entry at
 // the end is an error.
-function automatic void fbm_frame_pins(bit whole);
+function automatic void fbm_frame_pins(bit whole); /*verilator no_inline_task*/
   fbm_entry_t entry;
   int count = fbm_pin_words.size();
   if (whole && count % FBM_PIN_WORDS != 0) begin
@@ -134,7 +134,7 @@ endfunction
 
 // The net library's checks of the returned stream are off while entries may
 // reach the pins.
-function automatic void fbm_pins_begin();
+function automatic void fbm_pins_begin(); /*verilator no_inline_task*/
   bus_check = 1'b0;
   node_check = 1'b0;
   fbm_errors = 0;
@@ -143,7 +143,7 @@ function automatic void fbm_pins_begin();
   fbm_pin_capture = 1'b1;
 endfunction
 
-function automatic void fbm_pins_end(bit whole);
+function automatic void fbm_pins_end(bit whole); /*verilator no_inline_task*/
   fbm_pin_capture = 1'b0;
   fbm_frame_pins(whole);
 endfunction
@@ -151,7 +151,7 @@ endfunction
 // BUFFER
 // Reads count entries from the buffer and checks that the next one was not
 // written.
-function automatic void fbm_read_buffer(logic [31:0] base, int count);
+function automatic void fbm_read_buffer(logic [31:0] base, int count); /*verilator no_inline_task*/
   fbm_entry_t entry;
   logic [31:0] addr;
   for (int k = 0; k < count; k++) begin
@@ -171,7 +171,7 @@ endfunction
 // entry of the controllers in mask must be there, otherwise the entries of
 // each memory are the start of the model's. Memories of other controllers
 // have none. Returns the number of entries.
-function automatic int fbm_compare(int mask, bit exact);
+function automatic int fbm_compare(int mask, bit exact); /*verilator no_inline_task*/
   int total = 0;
   for (int m = 0; m < MEMORIES; m++) begin
     int expected = march_entry_count(m);
@@ -202,7 +202,7 @@ function automatic int fbm_compare(int mask, bit exact);
 endfunction
 
 // SETUP ACCESS
-function automatic logic [1023:0] fbm_config_value(int diagnose, bit target, int limit);
+function automatic logic [1023:0] fbm_config_value(int diagnose, bit target, int limit); /*verilator no_inline_task*/
   logic [1023:0] value = '0;
   value[2:0]  = 3'(diagnose);
   value[3]    = target;
@@ -212,7 +212,7 @@ endfunction
 
 // Writes the configuration, which starts a diagnosis run, and checks that the
 // status segment then shows an empty unit with both counts 0.
-task automatic fbm_config_write(input int diagnose, input bit target, input int limit);
+task automatic fbm_config_write(input int diagnose, input bit target, input int limit); /*verilator no_inline_task*/
   int slots[$];
   int none[$];
   logic [1023:0] status;
@@ -231,7 +231,7 @@ task automatic fbm_config_write(input int diagnose, input bit target, input int 
   end
 endtask
 
-task automatic fbm_read_status(output logic [1023:0] status);
+task automatic fbm_read_status(output logic [1023:0] status); /*verilator no_inline_task*/
   int slots[$];
   int none[$];
   slots.push_back(FBM_STATUS_SLOT);
@@ -240,7 +240,7 @@ task automatic fbm_read_status(output logic [1023:0] status);
   mem_open(none);
 endtask
 
-task automatic fbm_expect_status(input int uploaded, input int dropped, input string step);
+task automatic fbm_expect_status(input int uploaded, input int dropped, input string step); /*verilator no_inline_task*/
   logic [1023:0] status;
   fbm_read_status(status);
   $display("%s: fail-bitmap status empty %b uploaded %0d dropped %0d", step, status[FBM_EMPTY],
@@ -257,7 +257,7 @@ endtask
 logic [31:0] fbm_base;
 int fbm_size;
 
-task automatic fbm_axi_prepare(input int latency_max = 16, input int ready_percent = 70);
+task automatic fbm_axi_prepare(input int latency_max = 16, input int ready_percent = 70); /*verilator no_inline_task*/
   u_axi_mem.clear();
   u_axi_mem.set_random(latency_max, ready_percent);
   u_axi_mem.checking = 1'b1;
@@ -265,7 +265,7 @@ endtask
 
 // Clears the counts, then sets base and size with the writer disabled, as
 // software must, and enables it.
-task automatic fbm_writer(input logic [31:0] base, input int size, input bit enable);
+task automatic fbm_writer(input logic [31:0] base, input int size, input bit enable); /*verilator no_inline_task*/
   fbm_base = base;
   fbm_size = size;
   u_axi_mem.set_buffer_window(base, base + 32'(FBM_ENTRY_BYTES * size));
@@ -277,7 +277,7 @@ task automatic fbm_writer(input logic [31:0] base, input int size, input bit ena
 endtask
 
 task automatic fbm_expect_writer(input int written, input int dropped, input bit overflow,
-                                 input bit error, input bit enable, input string step);
+                                 input bit error, input bit enable, input string step); /*verilator no_inline_task*/
   logic [31:0] status;
   logic [31:0] word;
   reg_read("FBM_WRITTEN", word);
@@ -305,7 +305,7 @@ endtask
 // RUNS WITH ANALYSIS
 // Predicts controller c's run and gives the analysis model its records, for a
 // start that follows at once.
-task automatic fbm_predict(input int c);
+task automatic fbm_predict(input int c); /*verilator no_inline_task*/
   for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
     int m = SLOTS_PER_CONTROLLER * c + j;
     if (shk_tb.plan_enable[m]) bira_model_start(c, j, longint'(repair_value[m]));
@@ -320,7 +320,7 @@ task automatic fbm_predict(input int c);
 endtask
 
 // Starts every controller in mask in one Update-DR, so that they run in step.
-task automatic fbm_start_together(input int mask);
+task automatic fbm_start_together(input int mask); /*verilator no_inline_task*/
   int slots[$];
   seg_array_t wvalues;
   seg_array_t rvalues;
@@ -339,14 +339,14 @@ task automatic fbm_start_together(input int mask);
 endtask
 
 // The analysis results of every controller in mask against the model
-task automatic fbm_finish_together(input int mask);
+task automatic fbm_finish_together(input int mask); /*verilator no_inline_task*/
   for (int c = 0; c < CONTROLLERS; c++) if (mask[c]) repair_finish(c);
   for (int c = 0; c < CONTROLLERS; c++) if (mask[c]) bira_check(c);
 endtask
 
 // TIMING
 // First and last access cycle of memory m in its log
-task automatic fbm_span(input int m, output longint first, output longint last);
+task automatic fbm_span(input int m, output longint first, output longint last); /*verilator no_inline_task*/
   longint cycles[$];
   pause_cycles(m, cycles);
   first = cycles.size() > 0 ? cycles[0] : -1;
@@ -355,7 +355,7 @@ endtask
 
 // Longest stop of memory m's accesses beyond the gaps of the quiet run that
 // pause_take_quiet recorded
-task automatic fbm_longest_pause(input int m, output longint longest);
+task automatic fbm_longest_pause(input int m, output longint longest); /*verilator no_inline_task*/
   longint cycles[$];
   pause_cycles(m, cycles);
   longest = 0;

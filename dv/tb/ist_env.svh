@@ -12,7 +12,7 @@ import "DPI-C" function int regs_field_lsb(input string name);
 import "DPI-C" function int regs_field_width(input string name);
 import "DPI-C" function int regs_key();
 
-function automatic logic [11:0] reg_addr(string name, int index = 0);
+function automatic logic [11:0] reg_addr(string name, int index = 0); /*verilator no_inline_task*/
   int offset;
   offset = regs_offset(name, index);
   if (offset < 0) begin
@@ -23,7 +23,7 @@ function automatic logic [11:0] reg_addr(string name, int index = 0);
 endfunction
 
 // Field value within a register word, by the header's position and width
-function automatic logic [31:0] reg_get(logic [31:0] word, string field);
+function automatic logic [31:0] reg_get(logic [31:0] word, string field); /*verilator no_inline_task*/
   int lsb;
   int width;
   lsb   = regs_field_lsb(field);
@@ -35,7 +35,7 @@ function automatic logic [31:0] reg_get(logic [31:0] word, string field);
   return (word >> lsb) & ((64'd1 << width) - 1);
 endfunction
 
-function automatic logic [31:0] reg_put(string field, logic [31:0] value);
+function automatic logic [31:0] reg_put(string field, logic [31:0] value); /*verilator no_inline_task*/
   int lsb;
   int width;
   lsb   = regs_field_lsb(field);
@@ -72,7 +72,7 @@ end
 // access_cycle places the access phase in a given cycle, or -1 for the next free one.
 task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                             input longint access_cycle, output logic [31:0] rdata,
-                            output logic slverr);
+                            output logic slverr); /*verilator no_inline_task*/
   int waited;
   if (access_cycle >= 0) begin
     @(negedge clk);
@@ -115,23 +115,23 @@ task automatic apb_transfer(input bit write, input logic [11:0] addr, input logi
   apb_end_time = $time;
 endtask
 
-task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, output logic slverr);
+task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, output logic slverr); /*verilator no_inline_task*/
   logic [31:0] rdata;
   apb_transfer(1'b1, addr, data, -1, rdata, slverr);
 endtask
 
-task automatic apb_read(input logic [11:0] addr, output logic [31:0] data, output logic slverr);
+task automatic apb_read(input logic [11:0] addr, output logic [31:0] data, output logic slverr); /*verilator no_inline_task*/
   apb_transfer(1'b0, addr, '0, -1, data, slverr);
 endtask
 
 // Accesses that must not fail
-task automatic reg_write(input string name, input logic [31:0] data, input int index = 0);
+task automatic reg_write(input string name, input logic [31:0] data, input int index = 0); /*verilator no_inline_task*/
   logic slverr;
   apb_write(reg_addr(name, index), data, slverr);
   if (slverr !== 1'b0) tb_error($sformatf("write of %s[%0d]: pslverr %b", name, index, slverr));
 endtask
 
-task automatic reg_read(input string name, output logic [31:0] data, input int index = 0);
+task automatic reg_read(input string name, output logic [31:0] data, input int index = 0); /*verilator no_inline_task*/
   logic slverr;
   apb_read(reg_addr(name, index), data, slverr);
   if (slverr !== 1'b0) tb_error($sformatf("read of %s[%0d]: pslverr %b", name, index, slverr));
@@ -139,7 +139,7 @@ task automatic reg_read(input string name, output logic [31:0] data, input int i
 endtask
 
 task automatic reg_expect(input string name, input logic [31:0] expected, input int index = 0,
-                          input logic [31:0] care = '1);
+                          input logic [31:0] care = '1); /*verilator no_inline_task*/
   logic [31:0] data;
   reg_read(name, data, index);
   if (((data ^ expected) & care) !== '0) begin
@@ -172,7 +172,7 @@ int ist_recorded_words;
 ist_scan_t ist_scans[$];
 bit ist_open[NUM_SLOTS];  // SIBs as the program leaves them
 
-function automatic void ist_program_reset();
+function automatic void ist_program_reset(); /*verilator no_inline_task*/
   ist_program.delete();
   ist_scans.delete();
   ist_recorded_words = 0;
@@ -180,24 +180,24 @@ function automatic void ist_program_reset();
 endfunction
 
 // Each put returns the word index of the command header.
-function automatic int ist_put_word(logic [31:0] word);
+function automatic int ist_put_word(logic [31:0] word); /*verilator no_inline_task*/
   ist_program.push_back(word);
   return ist_program.size() - 1;
 endfunction
 
-function automatic int ist_put_end();
+function automatic int ist_put_end(); /*verilator no_inline_task*/
   return ist_put_word({CMD_END, 28'd0});
 endfunction
 
-function automatic int ist_put_wait(int cycles);
+function automatic int ist_put_wait(int cycles); /*verilator no_inline_task*/
   return ist_put_word({CMD_WAIT, 28'(cycles)});
 endfunction
 
-function automatic int ist_put_wait_done(int mask, int timeout);
+function automatic int ist_put_wait_done(int mask, int timeout); /*verilator no_inline_task*/
   return ist_put_word({CMD_WAIT_DONE, 1'b0, 3'(mask), 24'(timeout)});
 endfunction
 
-function automatic int ist_put_scan_bits(logic [SCAN_MAX_BITS-1:0] bits, int n, bit record);
+function automatic int ist_put_scan_bits(logic [SCAN_MAX_BITS-1:0] bits, int n, bit record); /*verilator no_inline_task*/
   int header;
   header = ist_put_word({CMD_SCAN, record, 11'd0, 16'(n)});
   for (int w = 0; w < (n + 31) / 32; w++) void'(ist_put_word(bits[32*w+:32]));
@@ -207,7 +207,7 @@ endfunction
 
 // Bus word 2k is the low half of payload word k. An odd count leaves
 // random padding in the last high half.
-function automatic int ist_put_play(logic [BUS_WIDTH-1:0] words[$]);
+function automatic int ist_put_play(logic [BUS_WIDTH-1:0] words[$]); /*verilator no_inline_task*/
   int header;
   logic [31:0] payload;
   header = ist_put_word({CMD_PLAY, 4'd0, 24'(words.size())});
@@ -224,7 +224,7 @@ endfunction
 // marker bits shifted in first must leave right after the path. The setup
 // model follows the configuration writes at once. Returns the index of the
 // scan in ist_scans, or -1 without record.
-function automatic int ist_put_scan(seg_array_t wvalues, slot_flags_t new_open, bit record);
+function automatic int ist_put_scan(seg_array_t wvalues, slot_flags_t new_open, bit record); /*verilator no_inline_task*/
   logic [SCAN_MAX_BITS-1:0] image;
   logic [SCAN_MAX_BITS-1:0] bits;
   ist_scan_t scan;
@@ -263,7 +263,7 @@ endfunction
 
 // Opens exactly the listed slots, shifting every open configuration segment
 // back unchanged.
-function automatic int ist_put_open(int slots[$], bit record);
+function automatic int ist_put_open(int slots[$], bit record); /*verilator no_inline_task*/
   slot_flags_t new_open;
   foreach (new_open[s]) new_open[s] = 1'b0;
   foreach (slots[i]) new_open[slots[i]] = 1'b1;
@@ -271,13 +271,13 @@ function automatic int ist_put_open(int slots[$], bit record);
 endfunction
 
 // A scan that leaves the SIBs as they are
-function automatic int ist_put_access(seg_array_t wvalues, bit record);
+function automatic int ist_put_access(seg_array_t wvalues, bit record); /*verilator no_inline_task*/
   slot_flags_t keep;
   foreach (keep[s]) keep[s] = ist_open[s];
   return ist_put_scan(wvalues, keep, record);
 endfunction
 
-function automatic slot_flags_t ist_flags(int slots[$]);
+function automatic slot_flags_t ist_flags(int slots[$]); /*verilator no_inline_task*/
   slot_flags_t flags;
   foreach (flags[s]) flags[s] = 1'b0;
   foreach (slots[i]) flags[slots[i]] = 1'b1;
@@ -293,7 +293,7 @@ longint ist_done_cycle;
 // Writes the program into system memory and sets the address windows that
 // the fetches and the result writes must keep to.
 function automatic void ist_load(logic [31:0] prog_addr, logic [31:0] result_addr,
-                                 int result_words = -1);
+                                 int result_words = -1); /*verilator no_inline_task*/
   longint prog_end;
   longint limit;
   ist_prog_addr   = prog_addr;
@@ -308,7 +308,7 @@ function automatic void ist_load(logic [31:0] prog_addr, logic [31:0] result_add
   u_axi_mem.forget_words(result_addr, result_words);
 endfunction
 
-task automatic ist_start();
+task automatic ist_start(); /*verilator no_inline_task*/
   reg_write("IST_PROG_ADDR", ist_prog_addr);
   reg_write("IST_RESULT_ADDR", ist_result_addr);
   reg_write("IST_CTRL", reg_put("IST_CTRL.start", 1));
@@ -316,7 +316,7 @@ task automatic ist_start();
 endtask
 
 // Polls IST_STATUS until the run is done. Returns 0 after the limit.
-task automatic ist_wait(input int limit, output bit done);
+task automatic ist_wait(input int limit, output bit done); /*verilator no_inline_task*/
   logic [31:0] status;
   longint give_up;
   give_up = bus_cycle + limit;
@@ -333,11 +333,11 @@ task automatic ist_wait(input int limit, output bit done);
   if (!done) tb_error($sformatf("sequencer not done %0d cycles after its start", limit));
 endtask
 
-function automatic logic [31:0] ist_result_word(int index);
+function automatic logic [31:0] ist_result_word(int index); /*verilator no_inline_task*/
   return u_axi_mem.read_word(ist_result_addr + 32'(4 * index));
 endfunction
 
-function automatic logic [31:0] ist_command_addr(int index);
+function automatic logic [31:0] ist_command_addr(int index); /*verilator no_inline_task*/
   return ist_prog_addr + 32'(4 * index);
 endfunction
 
@@ -345,7 +345,7 @@ endfunction
 // interrupt, which is then cleared. A write error may lose the header, so
 // check_header is 0 for it.
 task automatic ist_check_end(input int error, input int command, input int recorded,
-                             input bit check_header = 1'b1);
+                             input bit check_header = 1'b1); /*verilator no_inline_task*/
   logic [31:0] status;
   logic [31:0] word;
   logic [31:0] enable;
@@ -396,7 +396,7 @@ task automatic ist_check_end(input int error, input int command, input int recor
 endtask
 
 // RECORDED SCANS
-function automatic logic ist_recorded_bit(int first_word, int bit_index);
+function automatic logic ist_recorded_bit(int first_word, int bit_index); /*verilator no_inline_task*/
   logic [31:0] word;
   word = ist_result_word(2 + first_word + bit_index / 32);
   return word[bit_index%32];
@@ -404,7 +404,7 @@ endfunction
 
 // Splits a recorded scan into its segments and checks the SIBs, the path
 // length and every configuration segment captured.
-function automatic void ist_scan_values(int index, output seg_array_t rvalues);
+function automatic void ist_scan_values(int index, output seg_array_t rvalues); /*verilator no_inline_task*/
   ist_scan_t scan;
   int position;
   int width;
@@ -472,7 +472,7 @@ always @(posedge clk) begin : core_trace
   end
 end
 
-task automatic ist_trace_start();
+task automatic ist_trace_start(); /*verilator no_inline_task*/
   ist_trace.delete();
   bus_returned.delete();
   foreach (shifts_before[n]) shifts_before[n] = node_shifts[n];
@@ -482,7 +482,7 @@ endtask
 // Feeds the words that came back to the stream model, each at its pin cycle,
 // then compares the trace, the shift and capture counts and the returned
 // words with what was played.
-task automatic ist_stream_check(input logic [BUS_WIDTH-1:0] played[$], input int latency);
+task automatic ist_stream_check(input logic [BUS_WIDTH-1:0] played[$], input int latency); /*verilator no_inline_task*/
   longint first;
   longint last;
   int next;

@@ -98,7 +98,7 @@ typedef struct {
 lbist_setup_t lb_setup;
 int lb_lengths[NUM_NODES][CHANNELS];
 
-function automatic logic [SEG_MAX_BITS-1:0] lbist_config_value(lbist_setup_t setup);
+function automatic logic [SEG_MAX_BITS-1:0] lbist_config_value(lbist_setup_t setup); /*verilator no_inline_task*/
   logic [SEG_MAX_BITS-1:0] value;
   value = '0;
   value[31:0] = setup.seed;
@@ -109,7 +109,7 @@ function automatic logic [SEG_MAX_BITS-1:0] lbist_config_value(lbist_setup_t set
   return value;
 endfunction
 
-function automatic lbist_state_t lbist_decode(logic [SEG_MAX_BITS-1:0] value);
+function automatic lbist_state_t lbist_decode(logic [SEG_MAX_BITS-1:0] value); /*verilator no_inline_task*/
   lbist_state_t state;
   state.busy = value[LB_BUSY];
   state.done = value[LB_DONE];
@@ -119,7 +119,7 @@ function automatic lbist_state_t lbist_decode(logic [SEG_MAX_BITS-1:0] value);
   return state;
 endfunction
 
-function automatic string lbist_state_text(lbist_state_t state);
+function automatic string lbist_state_text(lbist_state_t state); /*verilator no_inline_task*/
   return $sformatf(
       "busy %b done %b refused %b overrun %b loads %0d",
       state.busy,
@@ -136,7 +136,7 @@ endfunction
 int unsigned lb_fill[NUM_NODES];
 
 task automatic lbist_core_load(int node, int lengths[CHANNELS], int unsigned seed, int ack_delay,
-                               int drop_delay);
+                               int drop_delay); /*verilator no_inline_task*/
   core_setup(node, lengths, seed, ack_delay, drop_delay);
   lb_fill[node] = seed;
   lbist_core_clear(node);
@@ -149,28 +149,28 @@ task automatic lbist_core_load(int node, int lengths[CHANNELS], int unsigned see
 endtask
 
 task automatic lbist_core_setup(int node, int min_length, int max_length, int ack_delay,
-                                int drop_delay);
+                                int drop_delay); /*verilator no_inline_task*/
   int lengths[CHANNELS];
   foreach (lengths[ch]) lengths[ch] = $urandom_range(max_length, min_length);
   lbist_core_load(node, lengths, $urandom(), ack_delay, drop_delay);
 endtask
 
-task automatic lbist_timing(int node, int ack_delay, int drop_delay);
+task automatic lbist_timing(int node, int ack_delay, int drop_delay); /*verilator no_inline_task*/
   core_timing(node, ack_delay, drop_delay);
   lbist_core_timing(node, ack_delay, drop_delay);
 endtask
 
-task automatic lbist_delay_at(int node, int capture, int delay);
+task automatic lbist_delay_at(int node, int capture, int delay); /*verilator no_inline_task*/
   core_delay_at(node, capture, delay);
   lbist_core_delay_at(node, capture, delay);
 endtask
 
-task automatic lbist_inject(int node, int capture, int channel, int position);
+task automatic lbist_inject(int node, int capture, int channel, int position); /*verilator no_inline_task*/
   core_inject(node, capture, channel, position);
   lbist_core_inject(node, capture, channel, position);
 endtask
 
-task automatic lbist_ack_mode(int node, int mode);
+task automatic lbist_ack_mode(int node, int mode); /*verilator no_inline_task*/
   case (node)
     0: g_core[0].u_core.set_ack_mode(mode);
     1: g_core[1].u_core.set_ack_mode(mode);
@@ -184,7 +184,7 @@ task automatic lbist_ack_mode(int node, int mode);
   lbist_core_mode(node, mode);
 endtask
 
-function automatic bit lbist_chain_bit(int node, int channel, int position);
+function automatic bit lbist_chain_bit(int node, int channel, int position); /*verilator no_inline_task*/
   case (node)
     0: return g_core[0].u_core.chain_bit(channel, position);
     1: return g_core[1].u_core.chain_bit(channel, position);
@@ -199,7 +199,7 @@ endfunction
 
 // The cores after a run hold what the model's cores hold, so every shift
 // and capture reached them.
-function automatic void lbist_check_chains(logic [NUM_NODES-1:0] cores);
+function automatic void lbist_check_chains(logic [NUM_NODES-1:0] cores); /*verilator no_inline_task*/
   int errors;
   for (int n = 0; n < NUM_NODES; n++) begin
     if (!cores[n]) continue;
@@ -230,7 +230,7 @@ int lb_tap_state = TAP_TLR;
 logic lb_tck_before = 1'b0;
 longint lb_update_edge = -1;
 
-function automatic int tap_next_state(int state, bit tms);
+function automatic int tap_next_state(int state, bit tms); /*verilator no_inline_task*/
   case (state)
     0: return tms ? 0 : 1;
     1: return tms ? 2 : 1;
@@ -290,7 +290,7 @@ lbist_state_t lb_state_before;  // status captured by the start scan
 logic [NUM_NODES-1:0][31:0] lb_signatures;
 
 // Predicts the run that the next start will begin.
-function automatic void lbist_predict();
+function automatic void lbist_predict(); /*verilator no_inline_task*/
   int warnings;
   warnings = lbist_run(int'(lb_setup.seed), lb_setup.length, lb_setup.patterns, lb_setup.window,
                        int'(lb_setup.cores));
@@ -300,7 +300,7 @@ function automatic void lbist_predict();
            lbist_run_end(), lbist_run_loads(), 8'(lbist_run_overrun()));
 endfunction
 
-task automatic lbist_wait_first_shift();
+task automatic lbist_wait_first_shift(); /*verilator no_inline_task*/
   int waited;
   waited = 0;
   while (lbist_first_shift() < 0 && waited < lb_wait_limit) begin
@@ -310,7 +310,7 @@ task automatic lbist_wait_first_shift();
 endtask
 
 // First traced cycle in which a selected core shifts, or -1
-function automatic longint lbist_first_shift();
+function automatic longint lbist_first_shift(); /*verilator no_inline_task*/
   foreach (lb_trace[i]) begin
     if ((lb_trace[i].shift_en & lb_setup.cores) != '0) return lb_trace_first + i;
   end
@@ -319,7 +319,7 @@ endfunction
 
 // Compares every traced cycle of the checked cores with the model, taking
 // the Update-DR as two cycles before the first shift.
-function automatic void lbist_check_trace();
+function automatic void lbist_check_trace(); /*verilator no_inline_task*/
   longint first;
   longint last;
   longint expected;
@@ -377,7 +377,7 @@ endfunction
 
 // lbist_done is set in the cycle the run ends, and the interrupt output
 // rises with it.
-function automatic void lbist_check_irq(longint end_cycle);
+function automatic void lbist_check_irq(longint end_cycle); /*verilator no_inline_task*/
   longint rise;
   rise = -1;
   foreach (lb_irq_trace[i]) begin
@@ -389,7 +389,7 @@ function automatic void lbist_check_irq(longint end_cycle);
 endfunction
 
 // No checked core moved in the trace, for a refused or ignored start.
-function automatic void lbist_check_quiet();
+function automatic void lbist_check_quiet(); /*verilator no_inline_task*/
   int errors;
   errors = 0;
   foreach (lb_trace[i]) begin
@@ -422,7 +422,7 @@ typedef enum int {
 bit lb_pending = 1'b0;
 lbist_op_t lb_op;
 
-task automatic lbist_do_configure();
+task automatic lbist_do_configure(); /*verilator no_inline_task*/
   int slots[$];
   slots = '{LBIST_CONFIG_SLOT, LBIST_STATUS_SLOT};
   net_open(slots);
@@ -431,7 +431,7 @@ task automatic lbist_do_configure();
   net_open(slots);
 endtask
 
-task automatic lbist_do_start();
+task automatic lbist_do_start(); /*verilator no_inline_task*/
   logic [1023:0] captured;
   int slots[$];
   if (!net_sib_open[LBIST_STATUS_SLOT] || net_sib_open[LBIST_CONFIG_SLOT]) begin
@@ -450,7 +450,7 @@ endtask
 
 // Reads the status, and the signatures when the run is over, in two scans
 // that end with every SIB closed.
-task automatic lbist_do_signatures();
+task automatic lbist_do_signatures(); /*verilator no_inline_task*/
   int slots[$];
   seg_array_t wvalues;
   seg_array_t rvalues;
@@ -465,13 +465,13 @@ task automatic lbist_do_signatures();
 endtask
 
 // A start command that must be ignored, with the status it captured
-task automatic lbist_do_poke();
+task automatic lbist_do_poke(); /*verilator no_inline_task*/
   logic [1023:0] captured;
   seg_rw(LBIST_STATUS_SLOT, 1024'(1) << LB_START, captured);
   lb_state = lbist_decode(captured);
 endtask
 
-task automatic lbist_do_status();
+task automatic lbist_do_status(); /*verilator no_inline_task*/
   logic [1023:0] value;
   int slots[$];
   if (!net_sib_open[LBIST_STATUS_SLOT]) begin
@@ -484,7 +484,7 @@ endtask
 
 // busy reads 1 in the last cycle of the run and 0 from the cycle it ends,
 // when done is already 1.
-task automatic lbist_probe_end(longint access);
+task automatic lbist_probe_end(longint access); /*verilator no_inline_task*/
   logic [31:0] word;
   logic slverr;
   bit ended;
@@ -498,7 +498,7 @@ endtask
 
 // Waits for the end of the run, then checks the ports, the status, the
 // signatures and the cores against the model.
-task automatic lbist_do_finish();
+task automatic lbist_do_finish(); /*verilator no_inline_task*/
   longint first;
   longint stop;
   int waited;
@@ -541,7 +541,7 @@ task automatic lbist_do_finish();
   if (lb_irq_check) lbist_irq_clear();
 endtask
 
-task automatic lbist_irq_clear();
+task automatic lbist_irq_clear(); /*verilator no_inline_task*/
   logic slverr;
   apb_write(LB_IRQ_STATUS_ADDR, 32'h1 << LB_IRQ_BIT, slverr);
 endtask
@@ -561,41 +561,41 @@ initial begin : lbist_server
   end
 end
 
-task automatic lbist_call(lbist_op_t op);
+task automatic lbist_call(lbist_op_t op); /*verilator no_inline_task*/
   lb_op = op;
   lb_pending = 1'b1;
   wait (!lb_pending);
 endtask
 
-task automatic lbist_configure();
+task automatic lbist_configure(); /*verilator no_inline_task*/
   lbist_call(LB_OP_CONFIGURE);
 endtask
 
-task automatic lbist_start(bit accept = 1'b1);
+task automatic lbist_start(bit accept = 1'b1); /*verilator no_inline_task*/
   lb_expect_accept = accept;
   lbist_call(LB_OP_START);
 endtask
 
-task automatic lbist_finish();
+task automatic lbist_finish(); /*verilator no_inline_task*/
   lbist_call(LB_OP_FINISH);
 endtask
 
 // A whole run on the configured unit
-task automatic lbist_run_checked();
+task automatic lbist_run_checked(); /*verilator no_inline_task*/
   lbist_start(1'b1);
   lbist_finish();
 endtask
 
-task automatic lbist_read_status();
+task automatic lbist_read_status(); /*verilator no_inline_task*/
   lbist_call(LB_OP_STATUS);
 endtask
 
-task automatic lbist_read_signatures();
+task automatic lbist_read_signatures(); /*verilator no_inline_task*/
   lbist_call(LB_OP_SIGNATURES);
 endtask
 
 // A refused start: no core moves and only refused changes.
-task automatic lbist_start_refused(string reason);
+task automatic lbist_start_refused(string reason); /*verilator no_inline_task*/
   lbist_state_t previous;
   lbist_start(1'b0);
   wait_cycles(40);
@@ -611,14 +611,14 @@ task automatic lbist_start_refused(string reason);
 endtask
 
 // APB
-task automatic lbist_irq_enable(bit enable);
+task automatic lbist_irq_enable(bit enable); /*verilator no_inline_task*/
   logic slverr;
   lbist_irq_clear();
   apb_write(LB_IRQ_ENABLE_ADDR, 32'(enable) << LB_IRQ_BIT, slverr);
   lb_irq_check = enable;
 endtask
 
-task automatic lbist_apb_status(output lbist_state_t state);
+task automatic lbist_apb_status(output lbist_state_t state); /*verilator no_inline_task*/
   logic [31:0] word;
   logic slverr;
   apb_read(LB_STATUS_ADDR, word, slverr);

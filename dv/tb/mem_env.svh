@@ -64,7 +64,7 @@ function automatic int mem_width(input int m);
 endfunction
 `endif
 
-function automatic int mem_depth(input int m);
+function automatic int mem_depth(input int m); /*verilator no_inline_task*/
   return 1 << (spec_row_bits(m) + mem_col_bits(m));
 endfunction
 
@@ -119,46 +119,46 @@ end
   endcase
 
 // MODEL ACCESS
-task automatic mem_model_clear(input int m);
+task automatic mem_model_clear(input int m); /*verilator no_inline_task*/
   `SHK_MEM_DISPATCH(clear())
 endtask
 
-task automatic mem_model_clear_log(input int m);
+task automatic mem_model_clear_log(input int m); /*verilator no_inline_task*/
   `SHK_MEM_DISPATCH(clear_log())
 endtask
 
-task automatic mem_model_latency(input int m, input int latency);
+task automatic mem_model_latency(input int m, input int latency); /*verilator no_inline_task*/
   `SHK_MEM_DISPATCH(set_latency(latency))
 endtask
 
-task automatic mem_model_fill_unused(input int m, input bit value);
+task automatic mem_model_fill_unused(input int m, input bit value); /*verilator no_inline_task*/
   `SHK_MEM_DISPATCH(set_fill_unused(value))
 endtask
 
 task automatic mem_model_fault(input int m, input int kind, input int row, input int column,
                                input int value, input int aggressor_row,
-                               input int aggressor_column);
+                               input int aggressor_column); /*verilator no_inline_task*/
   `SHK_MEM_DISPATCH(add_fault(kind, row, column, value, aggressor_row, aggressor_column))
 endtask
 
-task automatic mem_model_log_size(input int m, output int size);
+task automatic mem_model_log_size(input int m, output int size); /*verilator no_inline_task*/
   `SHK_MEM_DISPATCH(get_log_size(size))
 endtask
 
-task automatic mem_model_errors(input int m, output int errors);
+task automatic mem_model_errors(input int m, output int errors); /*verilator no_inline_task*/
   `SHK_MEM_DISPATCH(get_errors(errors))
 endtask
 
 task automatic mem_model_access(input int m, input int index, output longint cycle,
                                 output bit write, output logic [13:0] addr,
-                                output logic [63:0] wdata);
+                                output logic [63:0] wdata); /*verilator no_inline_task*/
   `SHK_MEM_DISPATCH(get_access(index, cycle, write, addr, wdata))
 endtask
 
 // Injects one fault into both the memory model and the March simulator
 task automatic mem_fault(input int m, input int kind, input int row, input int column,
                          input int value, input int aggressor_row = 0,
-                         input int aggressor_column = 0);
+                         input int aggressor_column = 0); /*verilator no_inline_task*/
   mem_model_fault(m, kind, row, column, value, aggressor_row, aggressor_column);
   if (march_add_fault(m, kind, row, column, value, aggressor_row, aggressor_column) != 0)
     tb_error($sformatf("March simulator refused fault %0d on memory %0d", kind, m));
@@ -174,7 +174,7 @@ end
 
 // Drives one request in the second half of a cycle and reports whether o_mem_ready let it in
 task automatic sys_access(input int m, input bit write, input int addr, input logic [63:0] wdata,
-                          output bit accepted);
+                          output bit accepted); /*verilator no_inline_task*/
   @(negedge clk);
   i_sys_ce[m] = 1'b1;
   i_sys_we[m] = write;
@@ -189,13 +189,13 @@ task automatic sys_access(input int m, input bit write, input int addr, input lo
 endtask
 
 task automatic sys_write(input int m, input int addr, input logic [63:0] wdata,
-                         output bit accepted);
+                         output bit accepted); /*verilator no_inline_task*/
   sys_access(m, 1'b1, addr, wdata, accepted);
 endtask
 
 // The data is taken at the read latency the test gave the memory model
 task automatic sys_read(input int m, input int addr, input int latency, output logic [63:0] rdata,
-                        output bit accepted);
+                        output bit accepted); /*verilator no_inline_task*/
   sys_access(m, 1'b0, addr, '0, accepted);
   repeat (latency - 1) @(negedge clk);
   rdata = i_mem_rdata[m];

@@ -149,7 +149,7 @@ endcase
 
 // Chain lengths, contents and handshake timing, on the core and in the model
 task automatic core_setup(int node, int lengths[CHANNELS], int unsigned seed, int ack_delay,
-                          int drop_delay);
+                          int drop_delay); /*verilator no_inline_task*/
   `SHK_CORE_CALL(node, clear())
   stream_core_clear(node);
   for (int ch = 0; ch < CHANNELS; ch++) begin
@@ -161,24 +161,24 @@ task automatic core_setup(int node, int lengths[CHANNELS], int unsigned seed, in
   core_timing(node, ack_delay, drop_delay);
 endtask
 
-task automatic core_timing(int node, int ack_delay, int drop_delay);
+task automatic core_timing(int node, int ack_delay, int drop_delay); /*verilator no_inline_task*/
   `SHK_CORE_CALL(node, set_timing(ack_delay, drop_delay))
   stream_core_timing(node, ack_delay, drop_delay);
 endtask
 
-task automatic core_delay_at(int node, int capture, int delay);
+task automatic core_delay_at(int node, int capture, int delay); /*verilator no_inline_task*/
   `SHK_CORE_CALL(node, set_delay_at(capture, delay))
   stream_core_delay_at(node, capture, delay);
 endtask
 
-task automatic core_inject(int node, int capture, int channel, int position);
+task automatic core_inject(int node, int capture, int channel, int position); /*verilator no_inline_task*/
   `SHK_CORE_CALL(node, inject(capture, channel, position))
   stream_core_inject(node, capture, channel, position);
 endtask
 
 `undef SHK_CORE_CALL
 
-function automatic int core_captures(int node);
+function automatic int core_captures(int node); /*verilator no_inline_task*/
   case (node)
     0: return g_core[0].u_core.captures;
     1: return g_core[1].u_core.captures;
@@ -191,7 +191,7 @@ function automatic int core_captures(int node);
   endcase
 endfunction
 
-function automatic bit core_collision(int node);
+function automatic bit core_collision(int node); /*verilator no_inline_task*/
   case (node)
     0: return g_core[0].u_core.shift_in_capture;
     1: return g_core[1].u_core.shift_in_capture;
@@ -205,7 +205,7 @@ function automatic bit core_collision(int node);
 endfunction
 
 // Same chain length on every channel, random contents
-task automatic core_setup_simple(int node, int length, int ack_delay, int drop_delay);
+task automatic core_setup_simple(int node, int length, int ack_delay, int drop_delay); /*verilator no_inline_task*/
   int lengths[CHANNELS];
   foreach (lengths[ch]) lengths[ch] = length;
   core_setup(node, lengths, $urandom(), ack_delay, drop_delay);
@@ -219,7 +219,7 @@ longint bus_cycle = 0;
 always @(posedge clk) bus_cycle <= bus_cycle + 1;
 
 // Returns in mid-cycle of the given cycle, or at once if it has passed.
-task automatic wait_until_cycle(longint cycle);
+task automatic wait_until_cycle(longint cycle); /*verilator no_inline_task*/
   @(negedge clk);
   while (bus_cycle < cycle) @(negedge clk);
 endtask
@@ -283,7 +283,7 @@ int net_errors = 0;
 longint node_shifts[NUM_NODES];
 bit reset_before = 1'b1;  // i_rst_n was low in the previous cycle
 
-function automatic void net_error(string msg);
+function automatic void net_error(string msg); /*verilator no_inline_task*/
   net_errors++;
   if (net_errors <= BUS_ERROR_PRINTS) tb_error(msg);
   else if (net_errors == BUS_ERROR_PRINTS + 1) tb_error("further network errors not printed");
@@ -448,7 +448,7 @@ int seg1_words = 1;
 int seg1_mask_words = 1;
 int seg1_slices = 1;
 
-function automatic void node_cfg_reset();
+function automatic void node_cfg_reset(); /*verilator no_inline_task*/
   geo_words = 1;
   geo_mask_words = 1;
   geo_slices = 1;
@@ -478,7 +478,7 @@ end
 
 always @(posedge clk) reset_before <= (i_rst_n !== 1'b1);
 
-function automatic logic [SEG_MAX_BITS-1:0] node_value(int n);
+function automatic logic [SEG_MAX_BITS-1:0] node_value(int n); /*verilator no_inline_task*/
   logic [SEG_MAX_BITS-1:0] value;
   value = '0;
   value[0] = node_cfg[n].enable;
@@ -491,7 +491,7 @@ function automatic logic [SEG_MAX_BITS-1:0] node_value(int n);
   return value;
 endfunction
 
-function automatic logic [SEG_MAX_BITS-1:0] global_value();
+function automatic logic [SEG_MAX_BITS-1:0] global_value(); /*verilator no_inline_task*/
   logic [SEG_MAX_BITS-1:0] value;
   value = '0;
   value[3:0] = 4'(geo_words - 1);
@@ -500,13 +500,13 @@ function automatic logic [SEG_MAX_BITS-1:0] global_value();
   return value;
 endfunction
 
-function automatic void model_node_written(int n);
+function automatic void model_node_written(int n); /*verilator no_inline_task*/
   stream_set_node(n, node_cfg[n].enable, node_cfg[n].compare, node_cfg[n].channels,
                   node_cfg[n].offset, node_cfg[n].mask_offset, node_cfg[n].shifts,
                   node_cfg[n].window);
 endfunction
 
-function automatic int enabled_nodes(output int nodes[$]);
+function automatic int enabled_nodes(output int nodes[$]); /*verilator no_inline_task*/
   nodes.delete();
   for (int n = 0; n < NUM_NODES; n++) if (node_cfg[n].enable) nodes.push_back(n);
   return nodes.size();
@@ -515,7 +515,7 @@ endfunction
 // Writes the geometry and the listed nodes' configuration, then leaves the
 // status segments of the enabled nodes open. Every node whose segment is in
 // the path of a scan counts as written, and the model follows.
-task automatic node_configure(int nodes[$]);
+task automatic node_configure(int nodes[$]); /*verilator no_inline_task*/
   int slots[$];
   int status_slots[$];
   int enabled[$];
@@ -542,7 +542,7 @@ endtask
 
 // Writes every node whose configuration differs from the last write, and
 // every enabled node, so that each run starts from idle with cleared status.
-task automatic node_apply();
+task automatic node_apply(); /*verilator no_inline_task*/
   int nodes[$];
   for (int n = 0; n < NUM_NODES; n++) begin
     if (node_cfg[n].enable || node_value(n) !== net_config[1+2*n]) nodes.push_back(n);
@@ -551,7 +551,7 @@ task automatic node_apply();
 endtask
 
 // STATUS
-function automatic string status_text(logic [STATUS_BITS-1:0] status);
+function automatic string status_text(logic [STATUS_BITS-1:0] status); /*verilator no_inline_task*/
   return $sformatf(
       "fail %b overrun %b framing %b busy %b fail_count %0d pattern_count %0d split %b",
       status[0],
@@ -565,7 +565,7 @@ function automatic string status_text(logic [STATUS_BITS-1:0] status);
 endfunction
 
 // Reads every open node status segment in one scan.
-task automatic node_read_status(output logic [STATUS_BITS-1:0] status[NUM_NODES]);
+task automatic node_read_status(output logic [STATUS_BITS-1:0] status[NUM_NODES]); /*verilator no_inline_task*/
   seg_array_t wvalues;
   seg_array_t rvalues;
   wvalues = net_shift_back_values();
@@ -579,7 +579,7 @@ endtask
 
 // busy is not compared after a framing error, whose effect on it is not defined.
 function automatic bit status_matches(logic [STATUS_BITS-1:0] status,
-                                      logic [STATUS_BITS-1:0] expected);
+                                      logic [STATUS_BITS-1:0] expected); /*verilator no_inline_task*/
   logic [STATUS_BITS-1:0] care;
   care = '1;
   if (expected[2]) care[3] = 1'b0;
@@ -587,7 +587,7 @@ function automatic bit status_matches(logic [STATUS_BITS-1:0] status,
 endfunction
 
 // Compares the status of every node whose status segment is open with the model.
-task automatic node_check_status();
+task automatic node_check_status(); /*verilator no_inline_task*/
   logic [STATUS_BITS-1:0] status[NUM_NODES];
   logic [STATUS_BITS-1:0] expected;
   node_read_status(status);
@@ -612,18 +612,18 @@ int control_word[$];  // every control word, START first
 int word_entry[$];  // entry of bus_stream that carries each word
 int mask_bit_percent = 30;  // chance that a channel is masked in a mask slice
 
-function automatic logic [BUS_WIDTH-1:0] control(logic [1:0] op, bit mask_follows);
+function automatic logic [BUS_WIDTH-1:0] control(logic [1:0] op, bit mask_follows); /*verilator no_inline_task*/
   return {CONTROL_SYNC, 1'b0, mask_follows, op};
 endfunction
 
-function automatic void stream_reset_words();
+function automatic void stream_reset_words(); /*verilator no_inline_task*/
   stream_words.delete();
   slice_word.delete();
   mask_word.delete();
   control_word.delete();
 endfunction
 
-function automatic void put_control(logic [1:0] op, bit mask_follows);
+function automatic void put_control(logic [1:0] op, bit mask_follows); /*verilator no_inline_task*/
   control_word.push_back(stream_words.size());
   stream_words.push_back(control(op, mask_follows));
 endfunction
@@ -638,7 +638,7 @@ int other_control_word[$];
 int other_word_entry[$];
 int seg_building = 0;  // segment whose stream the helpers now build
 
-function automatic void stream_swap_segment();
+function automatic void stream_swap_segment(); /*verilator no_inline_task*/
   logic [BUS_WIDTH-1:0] words[$];
   int indices[$];
   bus_entry_t entries[$];
@@ -674,11 +674,11 @@ function automatic void stream_swap_segment();
 endfunction
 
 // Nodes that take the stream being built
-function automatic bit node_in_build(int n);
+function automatic bit node_in_build(int n); /*verilator no_inline_task*/
   return !seg_parallel || n / 4 == seg_building;
 endfunction
 
-function automatic void put_mask_slice();
+function automatic void put_mask_slice(); /*verilator no_inline_task*/
   logic [16*16-1:0] bits;
   mask_word.push_back(stream_words.size());
   for (int b = 0; b < 16 * geo_mask_words; b++) bits[b] = 1'($urandom());
@@ -692,7 +692,7 @@ function automatic void put_mask_slice();
   for (int w = 0; w < geo_mask_words; w++) stream_words.push_back(bits[16*w+:16]);
 endfunction
 
-function automatic void put_data_slices();
+function automatic void put_data_slices(); /*verilator no_inline_task*/
   for (int s = 0; s < geo_slices; s++) begin
     slice_word.push_back(stream_words.size());
     for (int w = 0; w < geo_words; w++) stream_words.push_back(BUS_WIDTH'($urandom()));
@@ -701,7 +701,7 @@ endfunction
 
 // One pattern set. A pattern gets a mask slice with the given chance, the
 // first one always when mask_first is set.
-function automatic void put_pattern_set(int patterns, int mask_percent, bit mask_first);
+function automatic void put_pattern_set(int patterns, int mask_percent, bit mask_first); /*verilator no_inline_task*/
   bit mask_next;
   mask_next = mask_first;
   put_control(OP_START, mask_next);
@@ -716,7 +716,7 @@ endfunction
 
 // Spreads the words over pin cycles, with 1 to max_gap gap cycles before a
 // word at the given chance.
-function automatic void stream_spread(int gap_percent, int max_gap = 3);
+function automatic void stream_spread(int gap_percent, int max_gap = 3); /*verilator no_inline_task*/
   bus_stream.delete();
   word_entry.delete();
   foreach (stream_words[i]) begin
@@ -729,12 +729,12 @@ function automatic void stream_spread(int gap_percent, int max_gap = 3);
   end
 endfunction
 
-function automatic void stream_append_gaps(int count);
+function automatic void stream_append_gaps(int count); /*verilator no_inline_task*/
   repeat (count) bus_stream.push_back({1'b0, 1'b0, BUS_WIDTH'($urandom())});
 endfunction
 
 // Words driven on the pins that the block must not take
-function automatic void stream_append_ignored(int count);
+function automatic void stream_append_ignored(int count); /*verilator no_inline_task*/
   repeat (count) begin
     if ($urandom_range(3) == 0) bus_stream.push_back({1'b1, 1'b0, control(OP_START, 1'b0)});
     else bus_stream.push_back({1'b1, 1'b0, BUS_WIDTH'($urandom())});
@@ -743,7 +743,7 @@ endfunction
 
 // The stream being built goes first, so that the fill's indices are those of
 // bus_stream.
-function automatic void model_load_stream(longint start);
+function automatic void model_load_stream(longint start); /*verilator no_inline_task*/
   stream_clear();
   foreach (bus_stream[i])
   stream_add_lane(seg_building, start + i, int'(bus_stream[i].taken), int'(bus_stream[i].data));
@@ -754,7 +754,7 @@ endfunction
 
 // Writes the responses of a clean run into every expected field, so that only
 // injected errors and flipped expected bits fail.
-function automatic void stream_fill_expected();
+function automatic void stream_fill_expected(); /*verilator no_inline_task*/
   int warnings;
   stream_clear();
   foreach (bus_stream[i])
@@ -767,7 +767,7 @@ function automatic void stream_fill_expected();
 endfunction
 
 // Inverts the expected bit of a channel in a data slice, counted over the set.
-function automatic void flip_expected(int node, int slice, int channel);
+function automatic void flip_expected(int node, int slice, int channel); /*verilator no_inline_task*/
   int position;
   int word;
   position = node_cfg[node].offset + node_cfg[node].channels + channel;
@@ -776,7 +776,7 @@ function automatic void flip_expected(int node, int slice, int channel);
 endfunction
 
 // Sets the mask bit of a channel in a mask slice, counted over the set.
-function automatic void set_mask_bit(int node, int mask_slice, int channel, bit value);
+function automatic void set_mask_bit(int node, int mask_slice, int channel, bit value); /*verilator no_inline_task*/
   int position;
   int word;
   position = node_cfg[node].mask_offset + channel;
@@ -792,7 +792,7 @@ int drain_cycles = 40;
 bit count_check = 1'b1;  // shift and capture counts, off after a reset in mid-stream
 
 // Predicts the stream and starts it. Returns at once.
-task automatic stream_launch();
+task automatic stream_launch(); /*verilator no_inline_task*/
   int warnings;
   run_start = bus_cycle + 8;
   model_load_stream(run_start);
@@ -809,7 +809,7 @@ task automatic stream_launch();
 endtask
 
 // Waits until the stream has drained and compares the shift counts.
-task automatic stream_finish();
+task automatic stream_finish(); /*verilator no_inline_task*/
   wait_until_cycle(run_end);
   bus_playing = 1'b0;
   for (int n = 0; n < NUM_NODES; n++) begin
@@ -853,14 +853,14 @@ task automatic stream_finish();
 endtask
 
 // A whole run with the status check
-task automatic stream_run();
+task automatic stream_run(); /*verilator no_inline_task*/
   stream_launch();
   stream_finish();
   node_check_status();
 endtask
 
 // Pin-to-pin latency of one valid word, in cycles, or -1 if none returns
-task automatic measure_latency(output int cycles);
+task automatic measure_latency(output int cycles); /*verilator no_inline_task*/
   longint sent;
   bus_stream.delete();
   bus_stream.push_back({1'b1, 1'b1, 16'h1234});

@@ -77,22 +77,22 @@ localparam int PROGRAM_BUSY = 5;
 localparam int LOAD_LIMIT = 2000;  // the specification's load time for a full fuse
 localparam int LOADER_POLLS = 200;
 
-function automatic int loader_program_error(logic [1023:0] status);
+function automatic int loader_program_error(logic [1023:0] status); /*verilator no_inline_task*/
   return int'(status[10:8]);
 endfunction
 
-function automatic int loader_fuse_used(logic [1023:0] status);
+function automatic int loader_fuse_used(logic [1023:0] status); /*verilator no_inline_task*/
   return int'(status[21:11]);
 endfunction
 
-function automatic logic [MEMORIES-1:0] loader_unfused(logic [1023:0] status);
+function automatic logic [MEMORIES-1:0] loader_unfused(logic [1023:0] status); /*verilator no_inline_task*/
   return status[45:22];
 endfunction
 
 // ANALYSIS FIELDS OF THE FAULT FIFO STATUS
 localparam int FIFO_ANALYSIS_BUSY = 57;
 
-function automatic logic [2:0] fifo_result(logic [1023:0] status, int slot);
+function automatic logic [2:0] fifo_result(logic [1023:0] status, int slot); /*verilator no_inline_task*/
   return status[33+3*slot+:3];
 endfunction
 
@@ -106,7 +106,7 @@ bit repair_load_error;
 int repair_load_cycles;  // cycles of the last load, counted as the specification does
 
 function automatic logic [37:0] repair_value_of(int row_en, int row0, int row1, int io_en,
-                                                int io0, int io1);
+                                                int io0, int io1); /*verilator no_inline_task*/
   logic [37:0] value = '0;
   value[1:0]   = 2'(row_en);
   value[3:2]   = 2'(io_en);
@@ -117,7 +117,7 @@ function automatic logic [37:0] repair_value_of(int row_en, int row0, int row1, 
   return value;
 endfunction
 
-function automatic string repair_text(logic [37:0] value);
+function automatic string repair_text(logic [37:0] value); /*verilator no_inline_task*/
   return $sformatf(
       "{rows %b %0d %0d, I/Os %b %0d %0d}",
       value[1:0],
@@ -129,7 +129,7 @@ function automatic string repair_text(logic [37:0] value);
   );
 endfunction
 
-function automatic logic [1023:0] repair_chain();
+function automatic logic [1023:0] repair_chain(); /*verilator no_inline_task*/
   logic [1023:0] chain = '0;
   for (int m = 0; m < MEMORIES; m++) begin
     logic [37:0] v = repair_value[m];
@@ -142,7 +142,7 @@ function automatic logic [1023:0] repair_chain();
 endfunction
 
 // Gives the setup model and the March simulator the repairs the design should hold
-function automatic void repair_sync();
+function automatic void repair_sync(); /*verilator no_inline_task*/
   logic [1023:0] chain = repair_chain();
   net_model_set(CHAIN_SLOT, chain);
   shk_tb.plan_chain = chain & seg_mask(CHAIN_SLOT);
@@ -153,23 +153,23 @@ function automatic void repair_sync();
   end
 endfunction
 
-function automatic void repair_check_ports(string step);
+function automatic void repair_check_ports(string step); /*verilator no_inline_task*/
   int errors_before = tb_error_count;
   chain_check_ports(repair_chain());
   if (tb_error_count != errors_before) tb_error($sformatf("%s: repair ports differ", step));
 endfunction
 
 // OTP CONTENT
-function automatic void otp_to_model();
+function automatic void otp_to_model(); /*verilator no_inline_task*/
   for (int w = 0; w < OTP_WORDS; w++) fuse_image_set_word(w, int'(u_otp.get_word(w)));
 endfunction
 
-function automatic void model_to_otp();
+function automatic void model_to_otp(); /*verilator no_inline_task*/
   for (int w = 0; w < OTP_WORDS; w++) u_otp.set_word(w, OTP_DATA_W'(fuse_image_word(w)));
 endfunction
 
 // Decodes the OTP as a load would, and takes the result as the expected state
-function automatic void repair_expect_load();
+function automatic void repair_expect_load(); /*verilator no_inline_task*/
   logic [1023:0] from_words = '0;
   otp_to_model();
   void'(fuse_parse());
@@ -184,7 +184,7 @@ function automatic void repair_expect_load();
   end
 endfunction
 
-function automatic void repair_model_reset();
+function automatic void repair_model_reset(); /*verilator no_inline_task*/
   for (int c = 0; c < CONTROLLERS; c++) bira_model_reset(c);
 endfunction
 
@@ -223,7 +223,7 @@ end
 
 // Ends the requests before the next rising edge, so that no memory that has
 // become ready takes one
-task automatic repair_sys_stop();
+task automatic repair_sys_stop(); /*verilator no_inline_task*/
   repair_sys_watch = 1'b0;
   @(negedge clk);
   i_sys_ce = '0;
@@ -254,7 +254,7 @@ always @(negedge clk) begin
   end
 end
 
-task automatic repair_wait_load(output int cycles, input int limit = 20000);
+task automatic repair_wait_load(output int cycles, input int limit = 20000); /*verilator no_inline_task*/
   @(negedge clk);
   while (repair_ready_cycle < 0 && repair_cycle < limit) @(negedge clk);
   cycles = repair_ready_cycle;
@@ -262,25 +262,25 @@ task automatic repair_wait_load(output int cycles, input int limit = 20000);
 endtask
 
 // LOADER ACCESS
-task automatic loader_open();
+task automatic loader_open(); /*verilator no_inline_task*/
   int slots[$];
   slots.push_back(LOADER_CONFIG_SLOT);
   slots.push_back(LOADER_STATUS_SLOT);
   if (!net_sib_open[LOADER_CONFIG_SLOT] || !net_sib_open[LOADER_STATUS_SLOT]) mem_open(slots);
 endtask
 
-task automatic loader_read(output logic [1023:0] status);
+task automatic loader_read(output logic [1023:0] status); /*verilator no_inline_task*/
   loader_open();
   mem_seg_read(LOADER_STATUS_SLOT, status);
 endtask
 
-task automatic loader_enable(input bit enable);
+task automatic loader_enable(input bit enable); /*verilator no_inline_task*/
   loader_open();
   if (net_config[LOADER_CONFIG_SLOT][0] !== enable) mem_seg_write(LOADER_CONFIG_SLOT, 1024'(enable));
 endtask
 
 // Checks everything the loader status shows against the expected state
-function automatic void loader_check(logic [1023:0] status, string step);
+function automatic void loader_check(logic [1023:0] status, string step); /*verilator no_inline_task*/
   if (status[LOADER_LOAD_BUSY] !== 1'b0 || status[LOADER_LOAD_DONE] !== 1'b1 ||
       status[LOADER_LOAD_ERROR] !== repair_load_error || status[LOADER_APPLY_BUSY] !== 1'b0 ||
       status[LOADER_PROGRAM_BUSY] !== 1'b0 || status[1:0] !== 2'b00) begin
@@ -303,7 +303,7 @@ endfunction
 
 // Reads the chain through its SIB, which the setup model checks against the
 // expected repairs, and the repair ports
-task automatic repair_read_chain(input string step);
+task automatic repair_read_chain(input string step); /*verilator no_inline_task*/
   int slots[$];
   int errors_before = tb_error_count;
   logic [1023:0] value;
@@ -323,7 +323,7 @@ endtask
 // The load reads the whole OTP again and holds every memory until it ends, and
 // the chain then holds the fuse content, whatever the interrupted scan shifted.
 task automatic repair_expect_reload(input int reads_before, input string step,
-                                    input int limit = 4 * LOAD_LIMIT);
+                                    input int limit = 4 * LOAD_LIMIT); /*verilator no_inline_task*/
   int waited = 0;
   int reads;
   while (o_mem_ready !== '1 && waited < limit) begin
@@ -347,7 +347,7 @@ task automatic repair_expect_reload(input int reads_before, input string step,
 endtask
 
 // After a reset: the load, its time, then the status and chain against the decoder
-task automatic do_repair_load(input bit read_chain);
+task automatic do_repair_load(input bit read_chain); /*verilator no_inline_task*/
   logic [1023:0] status;
   repair_model_reset();
   repair_expect_load();
@@ -362,7 +362,7 @@ endtask
 
 // Requests Apply and waits for it. Taken or not, what changed comes from the
 // analysis model and the expected state.
-task automatic do_repair_apply(input bit refused, input bit check_hold);
+task automatic do_repair_apply(input bit refused, input bit check_hold); /*verilator no_inline_task*/
   logic [1023:0] status;
   int polls = 0;
   if (!refused) begin
@@ -407,7 +407,7 @@ endtask
 
 // Requests Program, waits for its end and checks the code, the OTP and the
 // status. A negative expected code means what the fuse model predicts.
-task automatic do_repair_program(input int expected_code, input bit check_hold);
+task automatic do_repair_program(input int expected_code, input bit check_hold); /*verilator no_inline_task*/
   logic [1023:0] status;
   int code;
   int polls = 0;
@@ -492,7 +492,7 @@ endtask
 
 // ANALYSIS RUNS
 // Configures a controller as the March tests do, then turns analysis on
-task automatic do_repair_configure(input int c, input bit log_only);
+task automatic do_repair_configure(input int c, input bit log_only); /*verilator no_inline_task*/
   int slots[$];
   mem_configure(c);
   if (log_only) return;
@@ -504,7 +504,7 @@ task automatic do_repair_configure(input int c, input bit log_only);
 endtask
 
 // Starts a March with analysis and feeds the model the run's records
-task automatic do_repair_start(input int c);
+task automatic do_repair_start(input int c); /*verilator no_inline_task*/
   for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
     int m = SLOTS_PER_CONTROLLER * c + j;
     if (shk_tb.plan_enable[m]) bira_model_start(c, j, longint'(repair_value[m]));
@@ -519,7 +519,7 @@ endtask
 
 // Polls until the run and its analysis are over, then checks the accesses and
 // each slot's result against the model
-task automatic do_repair_finish(input int c);
+task automatic do_repair_finish(input int c); /*verilator no_inline_task*/
   seg_array_t wvalues;
   seg_array_t rvalues;
   logic [1023:0] control;
@@ -563,7 +563,7 @@ task automatic do_repair_finish(input int c);
 endtask
 
 // A clean log-only March, whose records must match the simulator with the repairs in place
-task automatic do_repair_verify(input int c);
+task automatic do_repair_verify(input int c); /*verilator no_inline_task*/
   repair_sync();
   do_configure(c);
   do_start(c);
@@ -606,7 +606,7 @@ initial begin : repair_server
 end
 
 task automatic repair_call(input int op, input int arg = 0, input bit flag = 1'b0,
-                           input bit flag2 = 1'b0);
+                           input bit flag2 = 1'b0); /*verilator no_inline_task*/
   repair_call_op = op;
   repair_call_arg = arg;
   repair_call_flag = flag;
@@ -616,47 +616,47 @@ task automatic repair_call(input int op, input int arg = 0, input bit flag = 1'b
 endtask
 
 // Resets the block and checks the load it starts
-task automatic repair_reset(input bit read_chain = 1'b0);
+task automatic repair_reset(input bit read_chain = 1'b0); /*verilator no_inline_task*/
   sys_reset(5);
   repair_call(REPAIR_CALL_LOAD, 0, read_chain);
 endtask
 
 // Waits for the load that a reset has started and checks it
-task automatic repair_load(input bit read_chain = 1'b0);
+task automatic repair_load(input bit read_chain = 1'b0); /*verilator no_inline_task*/
   repair_call(REPAIR_CALL_LOAD, 0, read_chain);
 endtask
 
-task automatic repair_apply(input bit refused = 1'b0, input bit check_hold = 1'b0);
+task automatic repair_apply(input bit refused = 1'b0, input bit check_hold = 1'b0); /*verilator no_inline_task*/
   repair_call(REPAIR_CALL_APPLY, 0, refused, check_hold);
 endtask
 
-task automatic repair_program(input int expected_code = -1, input bit check_hold = 1'b0);
+task automatic repair_program(input int expected_code = -1, input bit check_hold = 1'b0); /*verilator no_inline_task*/
   repair_call(REPAIR_CALL_PROGRAM, expected_code, 1'b0, check_hold);
 endtask
 
-task automatic repair_configure(input int c, input bit log_only = 1'b0);
+task automatic repair_configure(input int c, input bit log_only = 1'b0); /*verilator no_inline_task*/
   repair_call(REPAIR_CALL_CONFIGURE, c, log_only);
 endtask
 
-task automatic repair_start(input int c);
+task automatic repair_start(input int c); /*verilator no_inline_task*/
   repair_call(REPAIR_CALL_START, c);
 endtask
 
-task automatic repair_finish(input int c);
+task automatic repair_finish(input int c); /*verilator no_inline_task*/
   repair_call(REPAIR_CALL_FINISH, c);
 endtask
 
 // A March with analysis on a configured controller
-task automatic repair_run(input int c);
+task automatic repair_run(input int c); /*verilator no_inline_task*/
   repair_start(c);
   repair_finish(c);
 endtask
 
-task automatic repair_verify(input int c);
+task automatic repair_verify(input int c); /*verilator no_inline_task*/
   repair_call(REPAIR_CALL_VERIFY, c);
 endtask
 
-task automatic repair_check_chain();
+task automatic repair_check_chain(); /*verilator no_inline_task*/
   repair_call(REPAIR_CALL_CHAIN);
 endtask
 
@@ -667,7 +667,7 @@ localparam bit REPAIR_DEFAULT_TABLE = 1'b0;
 `endif
 
 // Empties the memories and the models, for the fuse that the last reset loaded
-task automatic repair_init();
+task automatic repair_init(); /*verilator no_inline_task*/
   mem_init();
   fuse_model_table(int'(REPAIR_DEFAULT_TABLE));
   repair_model_reset();
@@ -705,11 +705,11 @@ logic [2:0] bira_result[CONTROLLERS][SLOTS_PER_CONTROLLER];
 bit bira_tested[CONTROLLERS][SLOTS_PER_CONTROLLER];
 logic [37:0] bira_shadow[CONTROLLERS][SLOTS_PER_CONTROLLER];
 
-function automatic logic [37:0] fifo_solution(logic [1023:0] status);
+function automatic logic [37:0] fifo_solution(logic [1023:0] status); /*verilator no_inline_task*/
   return status[95:58];
 endfunction
 
-function automatic string order_name(int order);
+function automatic string order_name(int order); /*verilator no_inline_task*/
   case (order)
     0: return "RRCC";
     1: return "RCRC";
@@ -720,32 +720,32 @@ function automatic string order_name(int order);
   endcase
 endfunction
 
-function automatic bit repair_has_row(logic [37:0] value, int row);
+function automatic bit repair_has_row(logic [37:0] value, int row); /*verilator no_inline_task*/
   return (value[0] && int'(value[14:4]) == row) || (value[1] && int'(value[25:15]) == row);
 endfunction
 
-function automatic bit repair_has_io(logic [37:0] value, int io);
+function automatic bit repair_has_io(logic [37:0] value, int io); /*verilator no_inline_task*/
   return (value[2] && int'(value[31:26]) == io) || (value[3] && int'(value[37:32]) == io);
 endfunction
 
-function automatic int repair_spares(logic [37:0] value);
+function automatic int repair_spares(logic [37:0] value); /*verilator no_inline_task*/
   return int'(value[0]) + int'(value[1]) + int'(value[2]) + int'(value[3]);
 endfunction
 
 // Stuck cell of I/O io in the word at row and column
 task automatic bira_cell(input int m, input int row, input int io, input int column = 0,
-                         input int value = 1);
+                         input int value = 1); /*verilator no_inline_task*/
   mem_fault(m, FAULT_STUCK, row, io * (1 << mem_col_bits(m)) + column, value);
 endtask
 
 // Writes the expected repairs into the chain before a run
-task automatic bira_write_chain();
+task automatic bira_write_chain(); /*verilator no_inline_task*/
   mem_set_chain(repair_chain());
 endtask
 
 // Reads every slot's result and solution. Each scan sets select for the next
 // one, whose Capture-DR shows that slot.
-task automatic bira_read(input int c);
+task automatic bira_read(input int c); /*verilator no_inline_task*/
   int slots[$];
   seg_array_t wvalues;
   seg_array_t rvalues;
@@ -772,7 +772,7 @@ endtask
 
 // The exhaustive allocator on a slot's records, for slots that started from
 // shadow 0. A reported repair must cover every fault.
-function automatic void bira_check_allocator(int c, int s);
+function automatic void bira_check_allocator(int c, int s); /*verilator no_inline_task*/
   int m = SLOTS_PER_CONTROLLER * c + s;
   int best;
   logic [37:0] solution = bira_solution[c][s];
@@ -817,7 +817,7 @@ function automatic void bira_check_allocator(int c, int s);
 endfunction
 
 // Results and solutions of every slot against the model
-task automatic bira_check(input int c);
+task automatic bira_check(input int c); /*verilator no_inline_task*/
   bira_read(c);
   for (int s = 0; s < SLOTS_PER_CONTROLLER; s++) begin
     int m = SLOTS_PER_CONTROLLER * c + s;
@@ -845,7 +845,7 @@ task automatic bira_check(input int c);
 endtask
 
 // A March with analysis on a configured controller, then its results
-task automatic bira_run(input int c);
+task automatic bira_run(input int c); /*verilator no_inline_task*/
   for (int s = 0; s < SLOTS_PER_CONTROLLER; s++) begin
     int m = SLOTS_PER_CONTROLLER * c + s;
     if (!shk_tb.plan_enable[m]) continue;
@@ -857,7 +857,7 @@ task automatic bira_run(input int c);
 endtask
 
 // The order must be the model's only fewest-spares survivor
-function automatic void bira_expect_winner(int c, int s, int order);
+function automatic void bira_expect_winner(int c, int s, int order); /*verilator no_inline_task*/
   int spares = bira_model_candidate_spares(c, s, order);
   if (bira_model_winner(c, s) != order) begin
     tb_error($sformatf(
@@ -889,7 +889,7 @@ function automatic void bira_expect_winner(int c, int s, int order);
 endfunction
 
 // Puts every repaired slot's solution into the chain, as the shadow values
-task automatic bira_apply_chain();
+task automatic bira_apply_chain(); /*verilator no_inline_task*/
   for (int c = 0; c < CONTROLLERS; c++) begin
     for (int s = 0; s < SLOTS_PER_CONTROLLER; s++) begin
       int m = SLOTS_PER_CONTROLLER * c + s;
@@ -902,7 +902,7 @@ endtask
 
 // A log-only March with the repairs in place. Memories that the analysis
 // found clean or repaired must read without a fault.
-task automatic bira_verify(input int c);
+task automatic bira_verify(input int c); /*verilator no_inline_task*/
   repair_verify(c);
   for (int s = 0; s < SLOTS_PER_CONTROLLER; s++) begin
     int m = SLOTS_PER_CONTROLLER * c + s;
@@ -923,7 +923,7 @@ task automatic bira_verify(input int c);
 endtask
 
 // Empties the memories and the models after a reset, and forgets every test
-task automatic bira_init();
+task automatic bira_init(); /*verilator no_inline_task*/
   repair_init();
   foreach (bira_tested[c, s]) begin
     bira_tested[c][s] = 1'b0;
@@ -938,7 +938,7 @@ endtask
 longint pause_quiet_gap[$];
 
 // Cycle of every access in memory m's log
-task automatic pause_cycles(input int m, output longint cycles[$]);
+task automatic pause_cycles(input int m, output longint cycles[$]); /*verilator no_inline_task*/
   int size;
   longint cycle;
   bit write;
@@ -952,14 +952,14 @@ task automatic pause_cycles(input int m, output longint cycles[$]);
   end
 endtask
 
-task automatic pause_take_quiet(input int m);
+task automatic pause_take_quiet(input int m); /*verilator no_inline_task*/
   longint cycles[$];
   pause_cycles(m, cycles);
   pause_quiet_gap.delete();
   for (int i = 0; i + 1 < cycles.size(); i++) pause_quiet_gap.push_back(cycles[i+1] - cycles[i]);
 endtask
 
-function automatic int pause_element(int c, int step, int depth);
+function automatic int pause_element(int c, int step, int depth); /*verilator no_inline_task*/
   for (int e = 0; e <= shk_tb.plan_last[c]; e++) begin
     int steps = ((shk_tb.plan_element[c][e] >> 1) & 7) * depth;
     if (step < steps) return e;
@@ -972,7 +972,7 @@ endfunction
 // direction change when the access before it is the last of an element and
 // the access after it the first of the next, which runs the other way.
 task automatic pause_count(input int c, input int m, input int min_cycles, output int pauses,
-                           output int spanning);
+                           output int spanning); /*verilator no_inline_task*/
   longint cycles[$];
   int size;
   int depth = march_depth(c, shk_tb.plan_group[m]);

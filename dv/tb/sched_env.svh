@@ -70,7 +70,7 @@ int sc_core_weight[NUM_NODES];
 int sc_budget = 0;
 bit sc_enable = 1'b0;
 
-function automatic logic [SEG_MAX_BITS-1:0] sched_config_value();
+function automatic logic [SEG_MAX_BITS-1:0] sched_config_value(); /*verilator no_inline_task*/
   logic [SEG_MAX_BITS-1:0] value;
   value = '0;
   for (int m = 0; m < MEMORIES; m++) value[4*m+:4] = 4'(sc_collar_weight[m]);
@@ -80,7 +80,7 @@ function automatic logic [SEG_MAX_BITS-1:0] sched_config_value();
   return value;
 endfunction
 
-function automatic sched_state_t sched_decode_segment(logic [SEG_MAX_BITS-1:0] value);
+function automatic sched_state_t sched_decode_segment(logic [SEG_MAX_BITS-1:0] value); /*verilator no_inline_task*/
   sched_state_t state;
   state.total   = int'(value[9:1]);
   state.waiting = value[13:10];
@@ -89,7 +89,7 @@ function automatic sched_state_t sched_decode_segment(logic [SEG_MAX_BITS-1:0] v
   return state;
 endfunction
 
-function automatic sched_state_t sched_decode_apb(logic [31:0] word);
+function automatic sched_state_t sched_decode_apb(logic [31:0] word); /*verilator no_inline_task*/
   sched_state_t state;
   state.total   = int'(word[8:0]);
   state.waiting = word[19:16];
@@ -99,7 +99,7 @@ function automatic sched_state_t sched_decode_apb(logic [31:0] word);
 endfunction
 
 // The model's status has total, waiting and running, the mask comes apart.
-function automatic sched_state_t sched_decode_model(int value, int refused);
+function automatic sched_state_t sched_decode_model(int value, int refused); /*verilator no_inline_task*/
   sched_state_t state;
   state.total   = value & 9'h1FF;
   state.waiting = 4'(value >> 9);
@@ -108,7 +108,7 @@ function automatic sched_state_t sched_decode_model(int value, int refused);
   return state;
 endfunction
 
-function automatic string sched_state_text(sched_state_t state);
+function automatic string sched_state_text(sched_state_t state); /*verilator no_inline_task*/
   return $sformatf(
       "total %0d waiting %b running %b refused %b",
       state.total,
@@ -118,12 +118,12 @@ function automatic string sched_state_text(sched_state_t state);
   );
 endfunction
 
-function automatic bit sched_state_equal(sched_state_t a, sched_state_t b);
+function automatic bit sched_state_equal(sched_state_t a, sched_state_t b); /*verilator no_inline_task*/
   return a.total == b.total && a.waiting === b.waiting && a.running === b.running &&
       a.refused === b.refused;
 endfunction
 
-function automatic int sched_plan_core_weight(logic [NUM_NODES-1:0] cores);
+function automatic int sched_plan_core_weight(logic [NUM_NODES-1:0] cores); /*verilator no_inline_task*/
   int sum;
   sum = 0;
   for (int n = 0; n < NUM_NODES; n++) if (cores[n]) sum += sc_core_weight[n];
@@ -131,7 +131,7 @@ function automatic int sched_plan_core_weight(logic [NUM_NODES-1:0] cores);
 endfunction
 
 // The model takes the weights, the budget and the collars that the scans wrote.
-function automatic void sched_model_sync();
+function automatic void sched_model_sync(); /*verilator no_inline_task*/
   for (int m = 0; m < MEMORIES; m++) begin
     sched_set_collar(m, sc_collar_weight[m], int'(plan_enable[m]), plan_group[m]);
   end
@@ -139,7 +139,7 @@ function automatic void sched_model_sync();
   sched_set_budget(sc_budget, int'(sc_enable));
 endfunction
 
-function automatic void sched_plan_reset();
+function automatic void sched_plan_reset(); /*verilator no_inline_task*/
   foreach (sc_collar_weight[m]) sc_collar_weight[m] = 0;
   foreach (sc_core_weight[n]) sc_core_weight[n] = 0;
   sc_budget = 0;
@@ -162,7 +162,7 @@ longint sm_lb_last;
 int sm_max_weight;
 int sm_heavy_waits;
 
-function automatic void sched_monitor_begin(logic [NUM_NODES-1:0] cores);
+function automatic void sched_monitor_begin(logic [NUM_NODES-1:0] cores); /*verilator no_inline_task*/
   for (int m = 0; m < MEMORIES; m++) begin
     sm_collar_on[m] = plan_enable[m];
     sm_collar_group[m] = plan_group[m];
@@ -202,11 +202,11 @@ end
 
 // Observed grant cycles: two before a group's first access, one before a
 // run's first shift, -1 when none was seen
-function automatic longint sm_group_grant(int c, int g);
+function automatic longint sm_group_grant(int c, int g); /*verilator no_inline_task*/
   return sm_first[c][g] < 0 ? -1 : sm_first[c][g] - 2;
 endfunction
 
-function automatic longint sm_lbist_grant();
+function automatic longint sm_lbist_grant(); /*verilator no_inline_task*/
   return sm_lb_first < 0 ? -1 : sm_lb_first - 1;
 endfunction
 
@@ -222,7 +222,7 @@ typedef struct {
 // cycle first_request, each later group in the cycle after the last access
 // of the group before.
 function automatic void sm_requests(logic [3:0] started, longint first_request,
-                                    output sm_request_t requests[$]);
+                                    output sm_request_t requests[$]); /*verilator no_inline_task*/
   longint previous_last;
   requests.delete();
   for (int c = 0; c < CONTROLLERS; c++) begin
@@ -242,7 +242,7 @@ function automatic void sm_requests(logic [3:0] started, longint first_request,
   end
 endfunction
 
-function automatic bit sm_collar_used(int c, int g);
+function automatic bit sm_collar_used(int c, int g); /*verilator no_inline_task*/
   for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
     int m = SLOTS_PER_CONTROLLER * c + j;
     if (sm_collar_on[m] && sm_collar_group[m] == g) return 1'b1;
@@ -250,7 +250,7 @@ function automatic bit sm_collar_used(int c, int g);
   return 1'b0;
 endfunction
 
-function automatic int sm_group_weight(int c, int g);
+function automatic int sm_group_weight(int c, int g); /*verilator no_inline_task*/
   int sum;
   sum = 0;
   for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
@@ -260,13 +260,13 @@ function automatic int sm_group_weight(int c, int g);
   return sum;
 endfunction
 
-function automatic string sm_name(int requester, int group);
+function automatic string sm_name(int requester, int group); /*verilator no_inline_task*/
   if (requester == SCHED_LBIST) return "logic BIST";
   return $sformatf("controller %0d group %0d", requester, group);
 endfunction
 
 // The running weight at the ports never exceeds the budget.
-function automatic void sched_monitor_weight(string label);
+function automatic void sched_monitor_weight(string label); /*verilator no_inline_task*/
   longint starts[$];
   longint ends[$];
   int weights[$];
@@ -306,7 +306,7 @@ endfunction
 // Grants follow arrival order, requests of one cycle in requester order, so
 // no later request passes a waiting one, whatever their weights.
 function automatic void sched_monitor_order(string label, logic [3:0] started,
-                                            longint first_request);
+                                            longint first_request); /*verilator no_inline_task*/
   sm_request_t requests[$];
   sm_request_t a;
   sm_request_t b;
@@ -381,7 +381,7 @@ endfunction
 // The Update-DR cycle of one start of the started requesters, from the
 // first grant: the first request is granted in the cycle after it is made
 // on an idle scheduler.
-function automatic longint sched_derive_update(logic [3:0] started);
+function automatic longint sched_derive_update(logic [3:0] started); /*verilator no_inline_task*/
   for (int c = 0; c < CONTROLLERS; c++) begin
     if (!started[c]) continue;
     for (int g = 0; g < 8; g++) begin
@@ -396,7 +396,7 @@ endfunction
 // from the ports for a group and from the logic BIST model for a run, and
 // gives every grant cycle. A group that never ended holds its grant.
 function automatic void sched_compare_model(string label, logic [3:0] started, longint update,
-                                            longint cancel = -1);
+                                            longint cancel = -1); /*verilator no_inline_task*/
   int jobs[CONTROLLERS][8];
   int hold;
   int errors;
@@ -514,7 +514,7 @@ bit sc_pending = 1'b0;
 sched_op_t sc_op;
 sched_state_t sc_state;  // status as last read
 
-task automatic sched_do_configure();
+task automatic sched_do_configure(); /*verilator no_inline_task*/
   int slots[$];
   slots = '{SCHED_CONFIG_SLOT, SCHED_STATUS_SLOT};
   net_open(slots);
@@ -522,7 +522,7 @@ task automatic sched_do_configure();
   net_close();
 endtask
 
-task automatic sched_do_status(bit cancel);
+task automatic sched_do_status(bit cancel); /*verilator no_inline_task*/
   int slots[$];
   logic [SEG_MAX_BITS-1:0] value;
   if (!net_sib_open[SCHED_STATUS_SLOT]) begin
@@ -546,27 +546,27 @@ initial begin : sched_server
   end
 end
 
-task automatic sched_call(sched_op_t op);
+task automatic sched_call(sched_op_t op); /*verilator no_inline_task*/
   sc_op = op;
   sc_pending = 1'b1;
   wait (!sc_pending);
 endtask
 
 // Writes the planned configuration, which must be done with nothing waiting or running.
-task automatic sched_configure();
+task automatic sched_configure(); /*verilator no_inline_task*/
   sched_call(SC_OP_CONFIGURE);
   sched_model_sync();
 endtask
 
-task automatic sched_read_status();
+task automatic sched_read_status(); /*verilator no_inline_task*/
   sched_call(SC_OP_STATUS);
 endtask
 
-task automatic sched_cancel_by_tap();
+task automatic sched_cancel_by_tap(); /*verilator no_inline_task*/
   sched_call(SC_OP_CANCEL);
 endtask
 
-task automatic sched_apb_status(output sched_state_t state, output logic [31:0] word);
+task automatic sched_apb_status(output sched_state_t state, output logic [31:0] word); /*verilator no_inline_task*/
   logic slverr;
   apb_read(SC_STATUS_ADDR, word, slverr);
   if (slverr !== 1'b0) tb_error($sformatf("SCHED_STATUS read: pslverr %b", slverr));
@@ -575,7 +575,7 @@ task automatic sched_apb_status(output sched_state_t state, output logic [31:0] 
   state = sched_decode_apb(word);
 endtask
 
-task automatic sched_expect_apb(sched_state_t expected, string when);
+task automatic sched_expect_apb(sched_state_t expected, string when); /*verilator no_inline_task*/
   sched_state_t state;
   logic [31:0] word;
   sched_apb_status(state, word);
@@ -593,7 +593,7 @@ task automatic sched_expect_apb(sched_state_t expected, string when);
   end
 endtask
 
-task automatic sched_expect_segment(sched_state_t expected, string when);
+task automatic sched_expect_segment(sched_state_t expected, string when); /*verilator no_inline_task*/
   sched_read_status();
   if (!sched_state_equal(sc_state, expected)) begin
     tb_error($sformatf(
@@ -609,7 +609,7 @@ task automatic sched_expect_segment(sched_state_t expected, string when);
   end
 endtask
 
-function automatic sched_state_t sched_idle_state();
+function automatic sched_state_t sched_idle_state(); /*verilator no_inline_task*/
   sched_state_t state;
   state.total   = 0;
   state.waiting = '0;
@@ -624,7 +624,7 @@ endfunction
 longint sp_cycle[$];
 logic [31:0] sp_word[$];
 
-task automatic sched_poll_once();
+task automatic sched_poll_once(); /*verilator no_inline_task*/
   logic [31:0] word;
   logic slverr;
   apb_read(SC_STATUS_ADDR, word, slverr);
@@ -633,7 +633,7 @@ task automatic sched_poll_once();
   sp_word.push_back(word);
 endtask
 
-function automatic void sched_check_polls(string label);
+function automatic void sched_check_polls(string label); /*verilator no_inline_task*/
   sched_state_t seen;
   sched_state_t expected;
   int errors;

@@ -3,7 +3,7 @@
 localparam int LANE_BOTH = 2;
 
 // SLOT 87
-function automatic logic [SEG_MAX_BITS-1:0] bus_config_value(bit parallel);
+function automatic logic [SEG_MAX_BITS-1:0] bus_config_value(bit parallel); /*verilator no_inline_task*/
   logic [SEG_MAX_BITS-1:0] value;
   value = '0;
   value[0] = parallel;
@@ -13,7 +13,7 @@ function automatic logic [SEG_MAX_BITS-1:0] bus_config_value(bit parallel);
   return value;
 endfunction
 
-task automatic seg_geometry(int words, int mask_words, int slices);
+task automatic seg_geometry(int words, int mask_words, int slices); /*verilator no_inline_task*/
   seg1_words = words;
   seg1_mask_words = mask_words;
   seg1_slices = slices;
@@ -21,7 +21,7 @@ endtask
 
 // The model takes the new mode once the write is done. Every node must be idle
 // and the bus empty.
-function automatic void seg_model_mode(bit parallel);
+function automatic void seg_model_mode(bit parallel); /*verilator no_inline_task*/
   seg_parallel   = parallel;
   seg_mode_cycle = bus_cycle;
   stream_set_segments(parallel, seg1_words, seg1_mask_words, seg1_slices);
@@ -30,7 +30,7 @@ endfunction
 
 // Writes slot 87 through the TAP. The segment stays open, and the library
 // checks the latency field at every scan.
-task automatic seg_set_mode(bit parallel);
+task automatic seg_set_mode(bit parallel); /*verilator no_inline_task*/
   net_open('{BUS_CONFIG_SLOT});
   seg_write(BUS_CONFIG_SLOT, bus_config_value(parallel));
   seg_model_mode(parallel);
@@ -38,7 +38,7 @@ endtask
 
 // Slot 87 when it changes, then the nodes as node_apply writes them. The
 // status segments of the enabled nodes are left open.
-task automatic seg_apply(bit parallel);
+task automatic seg_apply(bit parallel); /*verilator no_inline_task*/
   if (BUS_SEGMENTS == 2 && (seg_parallel != parallel || bus_config_value(
           parallel
       ) !== net_config[BUS_CONFIG_SLOT])) begin
@@ -48,11 +48,11 @@ task automatic seg_apply(bit parallel);
 endtask
 
 // Makes the given segment's stream the one the net helpers build.
-function automatic void seg_build(int segment);
+function automatic void seg_build(int segment); /*verilator no_inline_task*/
   if (seg_building != segment) stream_swap_segment();
 endfunction
 
-function automatic void seg_clear_streams();
+function automatic void seg_clear_streams(); /*verilator no_inline_task*/
   seg_build(0);
   bus_stream.delete();
   bus1_stream.delete();
@@ -62,7 +62,7 @@ endfunction
 
 // One random pattern set on the current segment
 function automatic void seg_pattern_set(int patterns, int mask_percent, bit mask_first,
-                                        int gap_percent);
+                                        int gap_percent); /*verilator no_inline_task*/
   stream_reset_words();
   put_pattern_set(patterns, mask_percent, mask_first);
   stream_spread(gap_percent);
@@ -70,7 +70,7 @@ function automatic void seg_pattern_set(int patterns, int mask_percent, bit mask
 endfunction
 
 // Latency of one valid word on a pin pair, or -1 if none returns
-task automatic seg_measure_latency(input int pair, output int cycles);
+task automatic seg_measure_latency(input int pair, output int cycles); /*verilator no_inline_task*/
   bus_word_t returned[$];
   seg_clear_streams();
   seg_build(pair);
@@ -88,7 +88,7 @@ task automatic seg_measure_latency(input int pair, output int cycles);
 endtask
 
 // A register value against BUILD's segment fields
-task automatic seg_check_build(string when);
+task automatic seg_check_build(string when); /*verilator no_inline_task*/
   logic [31:0] word;
   reg_read("BUILD", word);
   if (reg_get(
@@ -118,12 +118,12 @@ task automatic seg_check_build(string when);
 endtask
 
 // SEQUENCER LANES
-function automatic int ist_put_play_header(int field, int count);
+function automatic int ist_put_play_header(int field, int count); /*verilator no_inline_task*/
   return ist_put_word({CMD_PLAY, 2'b00, 2'(field), 24'(count)});
 endfunction
 
 // One lane: word 2k is the low half of payload word k.
-function automatic int ist_put_play_lane(int lane, logic [BUS_WIDTH-1:0] words[$]);
+function automatic int ist_put_play_lane(int lane, logic [BUS_WIDTH-1:0] words[$]); /*verilator no_inline_task*/
   int header;
   logic [31:0] payload;
   header = ist_put_play_header(lane, words.size());
@@ -138,7 +138,7 @@ endfunction
 // Both lanes: payload word k carries word k of each lane. The shorter lane is
 // padded with words that an idle node ignores.
 function automatic int ist_put_play_both(ref logic [BUS_WIDTH-1:0] words0[$],
-                                         ref logic [BUS_WIDTH-1:0] words1[$]);
+                                         ref logic [BUS_WIDTH-1:0] words1[$]); /*verilator no_inline_task*/
   int header;
   logic [BUS_WIDTH-1:0] pad[$];
   while (words0.size() < words1.size()) begin
@@ -155,13 +155,13 @@ function automatic int ist_put_play_both(ref logic [BUS_WIDTH-1:0] words0[$],
 endfunction
 
 // Words of the current stream as the sequencer plays them
-function automatic void seg_played(output logic [BUS_WIDTH-1:0] played[$]);
+function automatic void seg_played(output logic [BUS_WIDTH-1:0] played[$]); /*verilator no_inline_task*/
   played.delete();
   foreach (bus_stream[i]) if (bus_stream[i].taken) played.push_back(bus_stream[i].data);
 endfunction
 
 // Gaps between the returned words of one pin pair
-function automatic int seg_gaps(bus_word_t returned[$]);
+function automatic int seg_gaps(bus_word_t returned[$]); /*verilator no_inline_task*/
   int gaps = 0;
   for (int i = 1; i < returned.size(); i++)
   gaps += int'(returned[i].cycle - returned[i-1].cycle - 1);
@@ -174,7 +174,7 @@ endfunction
 // what came back, and the core trace and the shift and capture counts with
 // the model's.
 task automatic seg_ist_check(input logic [BUS_WIDTH-1:0] played0[$],
-                             input logic [BUS_WIDTH-1:0] played1[$]);
+                             input logic [BUS_WIDTH-1:0] played1[$]); /*verilator no_inline_task*/
   bus_word_t returned[$];
   logic [BUS_WIDTH-1:0] played[$];
   longint first;
@@ -292,7 +292,7 @@ task automatic seg_ist_check(input logic [BUS_WIDTH-1:0] played0[$],
 endtask
 
 // Status of the listed nodes in a recorded scan against the model
-function automatic void seg_check_recorded_status(int scan, int nodes[$]);
+function automatic void seg_check_recorded_status(int scan, int nodes[$]); /*verilator no_inline_task*/
   seg_array_t rvalues;
   logic [STATUS_BITS-1:0] status;
   logic [STATUS_BITS-1:0] expected;

@@ -64,7 +64,7 @@ function automatic int spec_row_bits(int mem);
 `endif
 endfunction
 
-function automatic int spec_io_bits(int mem);
+function automatic int spec_io_bits(int mem); /*verilator no_inline_task*/
 `ifdef DEFAULT_TABLE
   if (mem < 16) return 6;
   return 5;
@@ -75,7 +75,7 @@ function automatic int spec_io_bits(int mem);
 `endif
 endfunction
 
-function automatic int spec_read_latency(int mem);
+function automatic int spec_read_latency(int mem); /*verilator no_inline_task*/
 `ifdef DEFAULT_TABLE
   return 1;
 `else
@@ -87,18 +87,18 @@ function automatic int spec_read_latency(int mem);
 `endif
 endfunction
 
-function automatic int spec_shadow_bits(int mem);
+function automatic int spec_shadow_bits(int mem); /*verilator no_inline_task*/
   return 4 + 2 * spec_row_bits(mem) + 2 * spec_io_bits(mem);
 endfunction
 
-function automatic int spec_shadow_offset(int mem);
+function automatic int spec_shadow_offset(int mem); /*verilator no_inline_task*/
   int offset = 0;
   for (int m = 0; m < mem; m++) offset += spec_shadow_bits(m);
   return offset;
 endfunction
 
 // SEGMENTS
-function automatic seg_kind_t seg_kind(int slot);
+function automatic seg_kind_t seg_kind(int slot); /*verilator no_inline_task*/
   int index;
   if (slot == GLOBAL_SLOT) return SEG_GLOBAL;
   if (slot <= 16) return (slot % 2 == 1) ? SEG_NODE_CONFIG : SEG_NODE_STATUS;
@@ -124,7 +124,7 @@ function automatic seg_kind_t seg_kind(int slot);
 endfunction
 
 // Node, controller or memory number of a slot
-function automatic int seg_unit(int slot);
+function automatic int seg_unit(int slot); /*verilator no_inline_task*/
   seg_kind_t kind;
   int index;
   kind = seg_kind(slot);
@@ -139,7 +139,7 @@ function automatic int seg_unit(int slot);
   endcase
 endfunction
 
-function automatic int seg_width(input int slot);
+function automatic int seg_width(input int slot); /*verilator no_inline_task*/
   seg_kind_t kind;
   kind = seg_kind(slot);
   case (kind)
@@ -167,7 +167,7 @@ function automatic int seg_width(input int slot);
 endfunction
 
 // Slots of a unit that is not built stay closed.
-function automatic bit seg_built(int slot);
+function automatic bit seg_built(int slot); /*verilator no_inline_task*/
   case (seg_kind(slot))
     SEG_LBIST_CONFIG, SEG_LBIST_STATUS, SEG_LBIST_SIG: return LBIST_EN;
     SEG_FBM_CONFIG, SEG_FBM_STATUS: return FBM_EN;
@@ -177,7 +177,7 @@ function automatic bit seg_built(int slot);
   endcase
 endfunction
 
-function automatic bit seg_is_config(int slot);
+function automatic bit seg_is_config(int slot); /*verilator no_inline_task*/
   seg_kind_t kind;
   kind = seg_kind(slot);
   case (kind)
@@ -189,7 +189,7 @@ function automatic bit seg_is_config(int slot);
   endcase
 endfunction
 
-function automatic string seg_name(int slot);
+function automatic string seg_name(int slot); /*verilator no_inline_task*/
   seg_kind_t kind;
   kind = seg_kind(slot);
   case (kind)
@@ -216,14 +216,14 @@ function automatic string seg_name(int slot);
   endcase
 endfunction
 
-function automatic seg_value_t seg_mask(int slot);
+function automatic seg_value_t seg_mask(int slot); /*verilator no_inline_task*/
   seg_value_t mask = '0;
   for (int b = 0; b < seg_width(slot); b++) mask[b] = 1'b1;
   return mask;
 endfunction
 
 // March C- in the controller's element format
-function automatic seg_value_t march_c_minus();
+function automatic seg_value_t march_c_minus(); /*verilator no_inline_task*/
   seg_value_t value = '0;
   value[0*16+:16] = 16'h0012;
   value[1*16+:16] = 16'h00C4;
@@ -235,7 +235,7 @@ function automatic seg_value_t march_c_minus();
   return value;
 endfunction
 
-function automatic seg_value_t seg_reset_value(int slot);
+function automatic seg_value_t seg_reset_value(int slot); /*verilator no_inline_task*/
   if (seg_kind(slot) == SEG_CTRL_CONFIG) return march_c_minus();
   return '0;
 endfunction
@@ -247,50 +247,50 @@ bit net_check_scans = 1'b1;  // check SIBs, path length and configuration in eve
 bit net_chain_locked = 1'b0;  // set while the loader or a March owns the chain
 bit net_lbist_busy = 1'b0;  // set while a logic BIST run is busy
 
-function automatic void net_close_all();
+function automatic void net_close_all(); /*verilator no_inline_task*/
   foreach (net_sib_open[s]) net_sib_open[s] = 1'b0;
 endfunction
 
-function automatic void net_model_reset();
+function automatic void net_model_reset(); /*verilator no_inline_task*/
   net_close_all();
   foreach (net_config[s]) net_config[s] = seg_reset_value(s);
   net_chain_locked = 1'b0;
   net_lbist_busy = 1'b0;
 endfunction
 
-function automatic void net_model_set(int slot, seg_value_t value);
+function automatic void net_model_set(int slot, seg_value_t value); /*verilator no_inline_task*/
   net_config[slot] = value & seg_mask(slot);
 endfunction
 
-function automatic int net_selected_nodes();
+function automatic int net_selected_nodes(); /*verilator no_inline_task*/
   int count = 0;
   for (int n = 0; n < NUM_NODES; n++) count += int'(net_config[1+2*n][0]);
   return count;
 endfunction
 
-function automatic int spec_latency(int selected);
+function automatic int spec_latency(int selected); /*verilator no_inline_task*/
   return 2 + NODE_LATENCY * selected + (NUM_NODES - selected) + 7 * PIPE_STAGES;
 endfunction
 
-function automatic bit net_parallel();
+function automatic bit net_parallel(); /*verilator no_inline_task*/
   return BUS_SEGMENTS == 2 && net_config[BUS_CONFIG_SLOT][0];
 endfunction
 
 // Latency of a pin pair for the configuration in the model, 0 for pin pair 1
 // in serial mode
-function automatic int spec_pair_latency(int pair);
+function automatic int spec_pair_latency(int pair); /*verilator no_inline_task*/
   int selected = 0;
   if (!net_parallel()) return pair == 0 ? spec_latency(net_selected_nodes()) : 0;
   for (int n = 4 * pair; n < 4 * pair + 4; n++) selected += int'(net_config[1+2*n][0]);
   return 2 + NODE_LATENCY * selected + (4 - selected) + 3 * PIPE_STAGES;
 endfunction
 
-function automatic bit log_only_fixed();
+function automatic bit log_only_fixed(); /*verilator no_inline_task*/
   return !BIRA_EN || !BIRA_ENGINE_BUILT;
 endfunction
 
 // The value a configuration segment reads, with its read-only fields
-function automatic seg_value_t seg_expected(int slot);
+function automatic seg_value_t seg_expected(int slot); /*verilator no_inline_task*/
   seg_kind_t  kind;
   seg_value_t value;
   value = net_config[slot] & seg_mask(slot);
@@ -311,25 +311,25 @@ function automatic seg_value_t seg_expected(int slot);
   return value;
 endfunction
 
-function automatic int net_path_length();
+function automatic int net_path_length(); /*verilator no_inline_task*/
   int length = 0;
   for (int s = 0; s < NUM_SLOTS; s++) length += 1 + (net_sib_open[s] ? seg_width(s) : 0);
   return length;
 endfunction
 
 // Each SIB sits on the TDO side of its own segment.
-function automatic int net_sib_position(int slot);
+function automatic int net_sib_position(int slot); /*verilator no_inline_task*/
   int position = 0;
   for (int s = 0; s < slot; s++) position += 1 + (net_sib_open[s] ? seg_width(s) : 0);
   return position;
 endfunction
 
-function automatic int net_seg_position(int slot);
+function automatic int net_seg_position(int slot); /*verilator no_inline_task*/
   return net_sib_position(slot) + 1;
 endfunction
 
 // Configuration segments get their model value back, status segments zeros.
-function automatic seg_array_t net_shift_back_values();
+function automatic seg_array_t net_shift_back_values(); /*verilator no_inline_task*/
   seg_array_t values;
   for (int s = 0; s < NUM_SLOTS; s++) values[s] = seg_is_config(s) ? net_config[s] : '0;
   return values;
@@ -340,7 +340,7 @@ endfunction
 // segments) and every SIB takes new_open. rvalues holds what each open
 // segment captured, and X for closed ones.
 task automatic net_scan_body(input seg_array_t wvalues, input slot_flags_t new_open,
-                             output seg_array_t rvalues);
+                             output seg_array_t rvalues); /*verilator no_inline_task*/
   string name;
   logic [4095:0] image;
   logic [4095:0] din;
@@ -434,7 +434,7 @@ endtask
 // mid-scan. Configuration segments are shifted in place, so the model takes
 // the partly shifted values.
 task automatic net_scan_abort_body(input int shifts, input logic [4095:0] din,
-                                   output logic [4095:0] dout);
+                                   output logic [4095:0] dout); /*verilator no_inline_task*/
   logic [4095:0] image;
   logic [4095:0] shifted;
   seg_value_t expected;
@@ -501,7 +501,7 @@ int net_job_shifts;
 logic [4095:0] net_job_din;
 logic [4095:0] net_job_dout;
 
-task automatic net_run_job(input net_job_t kind);
+task automatic net_run_job(input net_job_t kind); /*verilator no_inline_task*/
   net_job_kind = kind;
   net_job_pending = 1'b1;
   wait (!net_job_pending);
@@ -532,7 +532,7 @@ end
 
 // One SETUP DR scan of the whole path, see net_scan_body.
 task automatic net_scan(input seg_array_t wvalues, input slot_flags_t new_open,
-                        output seg_array_t rvalues);
+                        output seg_array_t rvalues); /*verilator no_inline_task*/
   net_job_wvalues = wvalues;
   net_job_open = new_open;
   net_run_job(NET_JOB_SCAN);
@@ -540,7 +540,7 @@ task automatic net_scan(input seg_array_t wvalues, input slot_flags_t new_open,
 endtask
 
 task automatic net_scan_abort(input int shifts, input logic [4095:0] din,
-                              output logic [4095:0] dout);
+                              output logic [4095:0] dout); /*verilator no_inline_task*/
   net_job_shifts = shifts;
   net_job_din = din;
   net_run_job(NET_JOB_ABORT);
@@ -549,18 +549,18 @@ endtask
 
 // SEGMENT ACCESS
 // Makes exactly the listed slots open.
-task automatic net_open(input int slots[$]);
+task automatic net_open(input int slots[$]); /*verilator no_inline_task*/
   foreach (net_job_open[s]) net_job_open[s] = 1'b0;
   foreach (slots[i]) net_job_open[slots[i]] = 1'b1;
   net_run_job(NET_JOB_OPEN);
 endtask
 
-task automatic net_close();
+task automatic net_close(); /*verilator no_inline_task*/
   foreach (net_job_open[s]) net_job_open[s] = 1'b0;
   net_run_job(NET_JOB_OPEN);
 endtask
 
-task automatic seg_rw(input int slot, input logic [1023:0] wvalue, output logic [1023:0] rvalue);
+task automatic seg_rw(input int slot, input logic [1023:0] wvalue, output logic [1023:0] rvalue); /*verilator no_inline_task*/
   net_job_slot = slot;
   net_job_shift_back = 1'b0;
   net_job_value = wvalue;
@@ -568,14 +568,14 @@ task automatic seg_rw(input int slot, input logic [1023:0] wvalue, output logic 
   rvalue = net_job_result;
 endtask
 
-task automatic seg_write(input int slot, input logic [1023:0] value);
+task automatic seg_write(input int slot, input logic [1023:0] value); /*verilator no_inline_task*/
   net_job_slot = slot;
   net_job_shift_back = 1'b0;
   net_job_value = value;
   net_run_job(NET_JOB_SEGMENT);
 endtask
 
-task automatic seg_read(input int slot, output logic [1023:0] value);
+task automatic seg_read(input int slot, output logic [1023:0] value); /*verilator no_inline_task*/
   net_job_slot = slot;
   net_job_shift_back = 1'b1;
   net_run_job(NET_JOB_SEGMENT);
@@ -583,7 +583,7 @@ task automatic seg_read(input int slot, output logic [1023:0] value);
 endtask
 
 // Writes every open segment at once and returns what each captured.
-task automatic net_rw_all(input seg_array_t wvalues, output seg_array_t rvalues);
+task automatic net_rw_all(input seg_array_t wvalues, output seg_array_t rvalues); /*verilator no_inline_task*/
   net_job_wvalues = wvalues;
   net_job_open = net_sib_open;
   net_run_job(NET_JOB_SCAN);
@@ -592,7 +592,7 @@ endtask
 
 // REPAIR PORTS
 // Checks every memory's repair ports against a repair-chain value.
-function automatic void chain_check_ports(logic [1023:0] chain);
+function automatic void chain_check_ports(logic [1023:0] chain); /*verilator no_inline_task*/
   int offset;
   int rows;
   int ios;

@@ -211,6 +211,10 @@ module shk_tb
   );
 
   // LIBRARIES AND ENVIRONMENTS
+  // Every task and function of the included files carries no_inline_task. Verilator would
+  // otherwise copy each one into every caller and unroll its loops there, which made the
+  // C++ of a build eight times larger. A function that a declaration calls as a constant
+  // function cannot carry it.
   `include "tb_util.svh"
   `include "tap_driver.svh"
   `include "setup_net.svh"

@@ -27,12 +27,12 @@ logic [3:0] tap_ir_model = IR_IDCODE;
 bit tap_pinbus_model = 1'b0;
 logic [3:0] tap_ir_captured;
 
-function automatic bit tap_owns();
+function automatic bit tap_owns(); /*verilator no_inline_task*/
   return tap_ir_model == IR_SETUP || tap_ir_model == IR_PINBUS || tap_pinbus_model;
 endfunction
 
 // Every SIB closes when the network changes master.
-function automatic void tap_model_set(logic [3:0] ir, bit pinbus);
+function automatic void tap_model_set(logic [3:0] ir, bit pinbus); /*verilator no_inline_task*/
   bit owned;
   owned = tap_owns();
   tap_ir_model = ir;
@@ -41,13 +41,13 @@ function automatic void tap_model_set(logic [3:0] ir, bit pinbus);
 endfunction
 
 // TAP reset by i_trst_n or by Test-Logic-Reset
-function automatic void tap_model_trst();
+function automatic void tap_model_trst(); /*verilator no_inline_task*/
   tap_model_set(IR_IDCODE, 1'b0);
   tap_state = TAP_RESET_STATE;
 endfunction
 
 // i_rst_n resets the TAP together with the setup network.
-function automatic void tap_model_reset_all();
+function automatic void tap_model_reset_all(); /*verilator no_inline_task*/
   tap_ir_model = IR_IDCODE;
   tap_pinbus_model = 1'b0;
   tap_state = TAP_RESET_STATE;
@@ -57,7 +57,7 @@ endfunction
 // TMS and TDI change with the falling edge, and TDO is sampled just before
 // the rising edge. Every pin changes on a falling clk edge, half a cycle away
 // from the DUT's sampling edge.
-task automatic tap_clock(input bit tms, input bit tdi, input bit shifting, output logic tdo);
+task automatic tap_clock(input bit tms, input bit tdi, input bit shifting, output logic tdo); /*verilator no_inline_task*/
   logic early;
   i_tms = tms;
   i_tdi = tdi;
@@ -77,12 +77,12 @@ task automatic tap_clock(input bit tms, input bit tdi, input bit shifting, outpu
   i_tck = 1'b0;
 endtask
 
-task automatic tap_settle();
+task automatic tap_settle(); /*verilator no_inline_task*/
   repeat (tap_settle_cycles) @(negedge clk);
 endtask
 
 // From Exit1 through Pause and Exit2, then back to Shift or on to Update
-task automatic tap_pause(input bit resume);
+task automatic tap_pause(input bit resume); /*verilator no_inline_task*/
   logic tdo;
   tap_clock(1'b0, 1'b0, 1'b0, tdo);
   repeat (tap_pause_cycles) tap_clock(1'b0, 1'b0, 1'b0, tdo);
@@ -111,7 +111,7 @@ logic [4095:0] tap_job_dout;
 logic [63:0] tap_job_short_din;
 logic [63:0] tap_job_short_dout;
 
-task automatic tap_run_job(input tap_job_t kind, input int bits, input bit short_data);
+task automatic tap_run_job(input tap_job_t kind, input int bits, input bit short_data); /*verilator no_inline_task*/
   tap_job_kind = kind;
   tap_job_bits = bits;
   tap_job_short = short_data;
@@ -175,14 +175,14 @@ initial begin : tap_engine
 end
 
 // RESET BY TMS
-task automatic tap_reset();
+task automatic tap_reset(); /*verilator no_inline_task*/
   tap_run_job(TAP_JOB_RESET, 0, 1'b1);
 endtask
 
 // INSTRUCTION SCAN
 // din[i] is the i-th bit shifted in. The last four bits shifted in become
 // the instruction.
-task automatic tap_ir_scan(input int bits, input logic [63:0] din, output logic [63:0] dout);
+task automatic tap_ir_scan(input int bits, input logic [63:0] din, output logic [63:0] dout); /*verilator no_inline_task*/
   logic [3:0] code;
   tap_job_short_din = din;
   tap_run_job(TAP_JOB_IR, bits, 1'b1);
@@ -191,7 +191,7 @@ task automatic tap_ir_scan(input int bits, input logic [63:0] din, output logic 
   tap_model_set(code, tap_pinbus_model);
 endtask
 
-task automatic tap_ir(input logic [3:0] code);
+task automatic tap_ir(input logic [3:0] code); /*verilator no_inline_task*/
   logic [63:0] dout;
   tap_ir_scan(IR_BITS, 64'(code), dout);
   tap_ir_captured = dout[3:0];
@@ -202,20 +202,20 @@ endtask
 
 // DATA SCAN
 // din[i] is the i-th bit shifted in and dout[i] the i-th bit out.
-task automatic tap_dr(input int bits, input logic [4095:0] din, output logic [4095:0] dout);
+task automatic tap_dr(input int bits, input logic [4095:0] din, output logic [4095:0] dout); /*verilator no_inline_task*/
   tap_job_din = din;
   tap_run_job(TAP_JOB_DR, bits, 1'b0);
   dout = tap_job_dout;
 endtask
 
-task automatic tap_dr_short(input int bits, input logic [63:0] din, output logic [63:0] dout);
+task automatic tap_dr_short(input int bits, input logic [63:0] din, output logic [63:0] dout); /*verilator no_inline_task*/
   tap_job_short_din = din;
   tap_run_job(TAP_JOB_DR, bits, 1'b1);
   dout = tap_job_short_dout;
 endtask
 
 // Leaves the TAP in Shift-DR after the given shifts, for a reset in mid-scan.
-task automatic tap_dr_begin(input int bits, input logic [4095:0] din, output logic [4095:0] dout);
+task automatic tap_dr_begin(input int bits, input logic [4095:0] din, output logic [4095:0] dout); /*verilator no_inline_task*/
   tap_job_din = din;
   tap_run_job(TAP_JOB_DR_BEGIN, bits, 1'b0);
   dout = tap_job_dout;
@@ -224,7 +224,7 @@ endtask
 // TAP RESET PIN
 // Returns on the falling clk edge at which i_trst_n rises, with TCK low and
 // TMS low, so a test can start the next access at once.
-task automatic tap_trst(input int cycles);
+task automatic tap_trst(input int cycles); /*verilator no_inline_task*/
   @(negedge clk);
   i_tck = 1'b0;
   i_tms = 1'b0;
@@ -236,7 +236,7 @@ endtask
 
 // One rising TCK edge at the next falling clk edge, with TMS already set.
 // Only for the first edge after a reset, where TCK has been low long enough.
-task automatic tap_rise_next();
+task automatic tap_rise_next(); /*verilator no_inline_task*/
   @(negedge clk);
   i_tck = 1'b1;
   repeat (tck_half) @(negedge clk);
@@ -246,7 +246,7 @@ endtask
 
 // PIN-BUS ENABLE
 // The captured value is checked against the model.
-task automatic pinbus_rw(input bit en, output logic captured);
+task automatic pinbus_rw(input bit en, output logic captured); /*verilator no_inline_task*/
   logic [63:0] dout;
   if (tap_ir_model != IR_PINBUS) tap_ir(IR_PINBUS);
   tap_dr_short(1, 64'(en), dout);
@@ -257,13 +257,13 @@ task automatic pinbus_rw(input bit en, output logic captured);
   tap_model_set(tap_ir_model, en);
 endtask
 
-task automatic pinbus_set(input bit en);
+task automatic pinbus_set(input bit en); /*verilator no_inline_task*/
   logic captured;
   pinbus_rw(en, captured);
 endtask
 
 // Writes the expected value back, so the enable is unchanged when it reads
 // as expected.
-task automatic pinbus_get(output logic en);
+task automatic pinbus_get(output logic en); /*verilator no_inline_task*/
   pinbus_rw(tap_pinbus_model, en);
 endtask

@@ -2,12 +2,12 @@
 
 int tb_error_count = 0;
 
-function automatic void tb_error(string msg);
+function automatic void tb_error(string msg); /*verilator no_inline_task*/
   tb_error_count++;
   $error("[%0t] %s", $time, msg);
 endfunction
 
-task automatic tb_finish();
+task automatic tb_finish(); /*verilator no_inline_task*/
   if (tb_error_count == 0) begin
     $display("TEST PASSED");
   end else begin
@@ -16,7 +16,7 @@ task automatic tb_finish();
   $finish;
 endtask
 
-task automatic wait_cycles(int n);
+task automatic wait_cycles(int n); /*verilator no_inline_task*/
   repeat (n) @(posedge clk);
 endtask
 
@@ -33,7 +33,7 @@ end
 // The release is a nonblocking write on a rising edge, so the DUT samples
 // the reset low at that edge and high from the next one. A caller already on a
 // rising edge sets now, so that the reset is sampled at the next one.
-task automatic sys_reset(int cycles, bit now = 1'b0);
+task automatic sys_reset(int cycles, bit now = 1'b0); /*verilator no_inline_task*/
   if (!now) @(posedge clk);
   i_rst_n <= 1'b0;
   repeat (cycles) @(posedge clk);

@@ -4,14 +4,14 @@ localparam logic [63:0] AUTH_ID_A = 64'h0D15_EA5E_2026_0001;
 localparam logic [63:0] AUTH_ID_B = 64'h0D15_EA5E_2026_00B7;
 
 // PRESENT VECTORS
-task automatic test_auth_present_vectors();
+task automatic test_auth_present_vectors(); /*verilator no_inline_task*/
   int failures;
   failures = auth_present_selftest();
   if (failures != 0) tb_error($sformatf("%0d PRESENT vectors failed in the C model", failures));
 endtask
 
 // A BYPASS register: one bit that captures 0
-task automatic auth_expect_bypass(input logic [3:0] code, input string step);
+task automatic auth_expect_bypass(input logic [3:0] code, input string step); /*verilator no_inline_task*/
   logic [63:0] din;
   logic [63:0] dout;
   tap_ir(code);
@@ -27,7 +27,7 @@ endtask
 // write it, wait, read it back.
 int auth_ist_end;
 
-task automatic auth_ist_launch(input int wait_cycles_in_run);
+task automatic auth_ist_launch(input int wait_cycles_in_run); /*verilator no_inline_task*/
   seg_array_t values;
   int none[$];
   ist_prepare();
@@ -42,7 +42,7 @@ task automatic auth_ist_launch(input int wait_cycles_in_run);
   ist_start();
 endtask
 
-task automatic auth_ist_finish(input string step);
+task automatic auth_ist_finish(input string step); /*verilator no_inline_task*/
   bit done;
   ist_wait(20000, done);
   if (done) ist_check_end(0, auth_ist_end, 0);
@@ -51,7 +51,7 @@ task automatic auth_ist_finish(input string step);
 endtask
 
 // LOCKED AFTER RESET
-task automatic test_auth_locked();
+task automatic test_auth_locked(); /*verilator no_inline_task*/
   auth_dr_t value;
   logic [31:0] word;
   logic captured;
@@ -94,7 +94,7 @@ endtask
 // UNLOCK AT TCK = CLK / 4
 // The identity is read while locked, the key derived in the model, and the
 // status scanned right after the verify, with no settling cycles between.
-task automatic test_auth_unlock();
+task automatic test_auth_unlock(); /*verilator no_inline_task*/
   logic [1023:0] value;
   logic [1023:0] written;
   tck_half = 2;
@@ -125,7 +125,7 @@ endtask
 // Codes 5 to 7 at Update-DR act as none. Each capture, the one after the last
 // included, must show the lock as it was, and no nonce may be requested.
 task automatic auth_unlisted_commands(input int state, input int failures, input int ready,
-                                      input logic [63:0] field, input string step);
+                                      input logic [63:0] field, input string step); /*verilator no_inline_task*/
   auth_dr_t value;
   longint rise;
   int takes;
@@ -150,7 +150,7 @@ endtask
 // the next nonce become the challenge, which a verify then answers with the
 // response to either the new or the old one.
 task automatic auth_challenge_again(input bit when_ready, input bit answer_new,
-                                    input int failures, input string step);
+                                    input int failures, input string step); /*verilator no_inline_task*/
   auth_dr_t value;
   logic [63:0] old_challenge;
   logic [63:0] new_challenge;
@@ -213,7 +213,7 @@ task automatic auth_challenge_again(input bit when_ready, input bit answer_new,
 endtask
 
 // FAILURES AND LOCK-OUT
-task automatic test_auth_failures();
+task automatic test_auth_failures(); /*verilator no_inline_task*/
   auth_dr_t value;
   logic [63:0] challenge_a;
   logic [63:0] challenge_c;
@@ -275,7 +275,7 @@ endtask
 // NONCE SOURCE
 // A slow source: the request stays up, ready stays 0, and the TAP, the
 // sequencer and APB carry on. Then a source that holds valid high.
-task automatic test_auth_nonce_slow();
+task automatic test_auth_nonce_slow(); /*verilator no_inline_task*/
   auth_dr_t value;
   logic [63:0] challenge;
   longint rise;
@@ -331,7 +331,7 @@ task automatic test_auth_nonce_slow();
 endtask
 
 // A source that never answers
-task automatic test_auth_nonce_none();
+task automatic test_auth_nonce_none(); /*verilator no_inline_task*/
   auth_dr_t value;
   logic [31:0] status;
   auth_nonce_mode = NONCE_NEVER;
@@ -359,7 +359,7 @@ endtask
 // while PINBUS or SETUP is current, and a lock-out. In each case the pins are
 // streaming, the chain SIB is open, and afterwards the load runs again, the
 // enable reads 0 and a sequence runs.
-task automatic auth_relock_case(input int kind, input logic [3:0] instruction);
+task automatic auth_relock_case(input int kind, input logic [3:0] instruction); /*verilator no_inline_task*/
   auth_dr_t value;
   longint update_pin;
   longint apb_cycle;
@@ -413,7 +413,7 @@ task automatic auth_relock_case(input int kind, input logic [3:0] instruction);
   auth_model_locked();
 endtask
 
-task automatic test_auth_relock();
+task automatic test_auth_relock(); /*verilator no_inline_task*/
   auth_dr_t value;
   logic [63:0] challenge;
   int reads;
@@ -440,7 +440,7 @@ endtask
 // - relock before the verify: the verify finds the TAP locked and fails or opens
 // - relock in the verify's cycle: locked, failures still 1, challenge consumed
 // - relock after: the verify opened the TAP, so failures is 0, and it is locked again
-task automatic test_auth_relock_verify();
+task automatic test_auth_relock_verify(); /*verilator no_inline_task*/
   auth_dr_t value;
   auth_dr_t after;
   logic [63:0] challenge;
@@ -494,7 +494,7 @@ endtask
 // RELOCK AND TRST AFTER PART OF A CHAIN SCAN
 // The OTP holds a record for a few memories, and the chain is shifted part-way
 // when the network changes master.
-task automatic auth_chain_fuse();
+task automatic auth_chain_fuse(); /*verilator no_inline_task*/
   fuse_image_clear();
   for (int i = 0; i < 4; i++) begin
     int m = $urandom_range(MEMORIES - 1);
@@ -509,7 +509,7 @@ task automatic auth_chain_fuse();
   model_to_otp();
 endtask
 
-task automatic auth_chain_cut(input int how, input string step);
+task automatic auth_chain_cut(input int how, input string step); /*verilator no_inline_task*/
   logic [4095:0] din;
   logic [4095:0] dout;
   logic [1023:0] status;
@@ -555,7 +555,7 @@ task automatic auth_chain_cut(input int how, input string step);
   repair_read_chain(step);
 endtask
 
-task automatic test_auth_chain_reload();
+task automatic test_auth_chain_reload(); /*verilator no_inline_task*/
   auth_chain_fuse();
   auth_power_up(1'b1, AUTH_ID_B);
   repair_expect_load();
@@ -567,14 +567,14 @@ task automatic test_auth_chain_reload();
 endtask
 
 // RESETS
-task automatic auth_trst_pulse(input int cycles);
+task automatic auth_trst_pulse(input int cycles); /*verilator no_inline_task*/
   @(negedge clk);
   i_trst_n = 1'b0;
   repeat (cycles) @(negedge clk);
   i_trst_n = 1'b1;
 endtask
 
-task automatic test_auth_resets();
+task automatic test_auth_resets(); /*verilator no_inline_task*/
   auth_dr_t value;
   logic [63:0] challenge;
   logic [4095:0] din;
@@ -697,12 +697,12 @@ typedef struct {
 auth_trace_t auth_trace[$];
 logic [NUM_MEMS-1:0] auth_trace_ready[$];
 
-task automatic auth_trace_add(input logic [71:0] value, input logic [71:0] care);
+task automatic auth_trace_add(input logic [71:0] value, input logic [71:0] care); /*verilator no_inline_task*/
   auth_trace.push_back('{value, care});
 endtask
 
 task automatic auth_session(input logic [127:0] key, input logic [63:0] answer_key_hi,
-                            input logic [63:0] answer_key_lo);
+                            input logic [63:0] answer_key_lo); /*verilator no_inline_task*/
   auth_dr_t value;
   logic [63:0] challenge;
   logic [63:0] dout;
@@ -748,7 +748,7 @@ task automatic auth_session(input logic [127:0] key, input logic [63:0] answer_k
   auth_trace_add(72'(word), '1);
 endtask
 
-task automatic test_auth_secrecy();
+task automatic test_auth_secrecy(); /*verilator no_inline_task*/
   auth_trace_t first[$];
   logic [127:0] key_a;
   logic [127:0] key_b;
@@ -774,7 +774,7 @@ task automatic test_auth_secrecy();
 endtask
 
 // BUILD WITHOUT THE LOCK
-task automatic test_auth_build_off();
+task automatic test_auth_build_off(); /*verilator no_inline_task*/
   logic [63:0] din;
   logic [63:0] dout;
   logic [31:0] word;
@@ -804,7 +804,7 @@ endtask
 
 // UNLOCK AT THE PORTS
 // Only the top's ports, so that it runs on a netlist too.
-task automatic test_auth_gate();
+task automatic test_auth_gate(); /*verilator no_inline_task*/
   auth_power_up(1'b1, AUTH_ID_B);
   auth_expect_bypass(IR_SETUP, "locked");
   auth_unlock("unlock at the ports");
@@ -821,12 +821,12 @@ endtask
 // OPEN TAP WITH THE PIN-BUS ENABLE 0
 // The pins are driven while nothing plays and during a whole PLAY, and only
 // the sequencer's words may come back.
-task automatic auth_pins_quiet(input string step);
+task automatic auth_pins_quiet(input string step); /*verilator no_inline_task*/
   auth_pins_start(60);
   auth_pins_check(-1, bus_start, step);
 endtask
 
-task automatic auth_open_play(input int words, input logic [31:0] prog_addr, input string step);
+task automatic auth_open_play(input int words, input logic [31:0] prog_addr, input string step); /*verilator no_inline_task*/
   logic [BUS_WIDTH-1:0] played[$];
   int end_command;
   bit done;
@@ -851,7 +851,7 @@ task automatic auth_open_play(input int words, input logic [31:0] prog_addr, inp
   ist_finish_checks();
 endtask
 
-task automatic test_auth_open_pins();
+task automatic test_auth_open_pins(); /*verilator no_inline_task*/
   logic [BUS_WIDTH-1:0] played[$];
   int play_command;
   int returned;
@@ -910,7 +910,7 @@ endtask
 // for its whole run. The TAP is relocked over APB, unlocked again and
 // relocked by the AUTH command in mid-run, and every later scan must find the
 // SIBs open and the configuration as the program wrote it.
-task automatic test_auth_relock_sequence();
+task automatic test_auth_relock_sequence(); /*verilator no_inline_task*/
   seg_array_t values;
   seg_array_t rvalues;
   int scans[$];
@@ -966,7 +966,7 @@ task automatic test_auth_relock_sequence();
 endtask
 
 // DISPATCH
-task automatic run_auth_test(input string name, output bit found);
+task automatic run_auth_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
   auth_nonce_seed = {$urandom(), $urandom()};
   case (name)

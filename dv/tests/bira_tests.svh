@@ -2,7 +2,7 @@
 
 // FAULT MAPS
 // Faults on at most two rows and two I/Os, which the spares can always cover
-task automatic bira_random_map(input int m);
+task automatic bira_random_map(input int m); /*verilator no_inline_task*/
   int rows = 1 << spec_row_bits(m);
   int ios = mem_width(m);
   int mux = 1 << mem_col_bits(m);
@@ -47,12 +47,12 @@ task automatic bira_random_map(input int m);
 endtask
 
 // A read of every address fails: I/O 0 is stuck at 1 and I/O 1 at 0.
-task automatic bira_every_read_fails(input int m);
+task automatic bira_every_read_fails(input int m); /*verilator no_inline_task*/
   mem_fault(m, FAULT_IO, 0, 0, 1);
   mem_fault(m, FAULT_IO, 0, 1, 0);
 endtask
 
-function automatic void bira_expect_status(int c, int s, int status);
+function automatic void bira_expect_status(int c, int s, int status); /*verilator no_inline_task*/
   if (bira_result[c][s][1:0] !== 2'(status)) begin
     tb_error($sformatf(
              "memory %0d: status %0d, expected %0d",
@@ -63,7 +63,7 @@ function automatic void bira_expect_status(int c, int s, int status);
   end
 endfunction
 
-function automatic void bira_expect_lines(int c, int s, int rows[$], int ios[$]);
+function automatic void bira_expect_lines(int c, int s, int rows[$], int ios[$]); /*verilator no_inline_task*/
   logic [37:0] solution = bira_solution[c][s];
   int m = SLOTS_PER_CONTROLLER * c + s;
   foreach (rows[i]) begin
@@ -95,7 +95,7 @@ endfunction
 // TESTS
 // Random faults within the spares on two controllers, analysed, repaired
 // through the chain and tested again
-task automatic test_bira_repair_flow();
+task automatic test_bira_repair_flow(); /*verilator no_inline_task*/
   int controllers[2] = '{0, 2};
   bira_init();
   foreach (controllers[i]) begin
@@ -115,7 +115,7 @@ endtask
 // Single cells in rows 1 to 4 on four I/Os take the spares in the letters of
 // one order. Rows 5 and 6 then fail in the two I/Os of that order's spare
 // I/Os, which drops every other order.
-task automatic test_bira_orders();
+task automatic test_bira_orders(); /*verilator no_inline_task*/
   int none[$];
   int ios[4] = '{2, 5, 9, 13};
   logic [37:0] expected[6];
@@ -168,7 +168,7 @@ endtask
 
 // Rows forced by too many I/Os, in one record and across records, and I/Os
 // failing in more rows than there are spare rows
-task automatic test_bira_must_repair();
+task automatic test_bira_must_repair(); /*verilator no_inline_task*/
   int none[$];
   bira_init();
   for (int m = 0; m < 8; m++) plan_enable[m] = 1'b1;
@@ -224,7 +224,7 @@ task automatic test_bira_must_repair();
 endtask
 
 // Maps beyond the spares beside repairable ones in the same run
-task automatic test_bira_unrepairable();
+task automatic test_bira_unrepairable(); /*verilator no_inline_task*/
   bira_init();
   for (int m = 0; m < 8; m++) plan_enable[m] = 1'b1;
   // three rows with more
@@ -265,7 +265,7 @@ task automatic test_bira_unrepairable();
 endtask
 
 // Shadow values written through the chain before the run
-task automatic test_bira_replaced();
+task automatic test_bira_replaced(); /*verilator no_inline_task*/
   bira_init();
   for (int m = 0; m < 8; m++) plan_enable[m] = 1'b1;
 
@@ -311,7 +311,7 @@ task automatic test_bira_replaced();
 endtask
 
 // A reset while records are analysed, then a clean analysis
-task automatic test_bira_reset_mid();
+task automatic test_bira_reset_mid(); /*verilator no_inline_task*/
   logic [31:0] word;
   bira_init();
   for (int m = 0; m < 8; m++) begin
@@ -356,7 +356,7 @@ task automatic test_bira_reset_mid();
 endtask
 
 // Without the engine the FIFOs are fail logs whatever log_only is written
-task automatic test_bira_build_off();
+task automatic test_bira_build_off(); /*verilator no_inline_task*/
   logic [1023:0] value;
   int slots[$];
   bira_init();
@@ -402,7 +402,7 @@ endtask
 
 // Starts a March with analysis and samples the FIFO count over APB until
 // the run and its analysis are over
-task automatic bira_watch_fifo(input int c, output int largest);
+task automatic bira_watch_fifo(input int c, output int largest); /*verilator no_inline_task*/
   logic [31:0] head;
   int samples = 0;
   bit finished = 1'b0;
@@ -436,7 +436,7 @@ endtask
 // full-FIFO pause cannot arise. The bound is the largest count seen.
 localparam int BIRA_FIFO_LARGEST = 2;
 
-task automatic test_bira_fifo_fill();
+task automatic test_bira_fifo_fill(); /*verilator no_inline_task*/
   int none[$];
   int largest;
   int pauses;
@@ -474,7 +474,7 @@ localparam int START_IGNORED = 0;
 localparam int START_REFUSED = 1;
 localparam int START_TAKEN = 2;
 
-task automatic bira_wait_idle(input int c, output logic [31:0] word);
+task automatic bira_wait_idle(input int c, output logic [31:0] word); /*verilator no_inline_task*/
   int polls = 0;
   do begin
     reg_read("BIST_STATUS", word, c);
@@ -487,7 +487,7 @@ task automatic bira_wait_idle(input int c, output logic [31:0] word);
   if (polls >= 5000) tb_error($sformatf("controller %0d stays busy", c));
 endtask
 
-task automatic test_bira_start_refused();
+task automatic test_bira_start_refused(); /*verilator no_inline_task*/
   int slots[$];
   logic [1023:0] status;
   logic [31:0] word;
@@ -602,12 +602,12 @@ int lock_window;  // offsets with busy 0 and analysis_busy 1
 
 // Starts controller c's run through its status segment, which must be open
 // with the fault FIFO status and nothing else.
-task automatic lock_start(input int c);
+task automatic lock_start(input int c); /*verilator no_inline_task*/
   logic [1023:0] status;
   mem_seg_rw(ctrl_status_slot(c), 1024'(1) << CTRL_START, status);
 endtask
 
-task automatic lock_wait_idle(input int c);
+task automatic lock_wait_idle(input int c); /*verilator no_inline_task*/
   logic [31:0] word;
   int polls = 0;
   do begin
@@ -622,7 +622,7 @@ task automatic lock_wait_idle(input int c);
 endtask
 
 // One run sampled at one phase until LOCK_TAIL offsets after its end
-task automatic lock_map_run(input int c, input int phase);
+task automatic lock_map_run(input int c, input int phase); /*verilator no_inline_task*/
   longint call;
   logic [31:0] word;
   logic slverr;
@@ -648,7 +648,7 @@ endtask
 
 // Maps a run over every cycle, then finds its rise, its end and the cycles
 // with busy 0 and analysis_busy 1
-task automatic lock_map(input int c);
+task automatic lock_map(input int c); /*verilator no_inline_task*/
   lock_timeline.delete();
   for (int phase = 0; phase < LOCK_PHASES; phase++) lock_map_run(c, phase);
   lock_rise = -1;
@@ -677,7 +677,7 @@ endtask
 
 // Expected lock for a request that the block evaluates within margin cycles
 // of the sampled offset: 1 locked, 0 free, -1 either.
-function automatic int lock_expect(int offset, int margin);
+function automatic int lock_expect(int offset, int margin); /*verilator no_inline_task*/
   int locked = 0;
   int free = 0;
   for (int d = offset - margin; d <= offset + margin; d++) begin
@@ -691,7 +691,7 @@ function automatic int lock_expect(int offset, int margin);
 endfunction
 
 // Whether every cycle within margin of the offset has busy 0 and analysis_busy 1
-function automatic bit lock_analysis_only(int offset, int margin);
+function automatic bit lock_analysis_only(int offset, int margin); /*verilator no_inline_task*/
   for (int d = offset - margin; d <= offset + margin; d++) begin
     if (!lock_timeline.exists(d) || lock_timeline[d] != 2'b10) return 1'b0;
   end
@@ -700,7 +700,7 @@ endfunction
 
 // CHAIN LOCK DURING ANALYSIS
 // A shadow value with random enables and lines within the memory's widths
-function automatic logic [37:0] bira_random_shadow(int m);
+function automatic logic [37:0] bira_random_shadow(int m); /*verilator no_inline_task*/
   int rows = 1 << spec_row_bits(m);
   int ios = mem_width(m);
   return repair_value_of($urandom_range(3), $urandom_range(rows - 1), $urandom_range(rows - 1),
@@ -709,7 +709,7 @@ endfunction
 
 // Accesses that controller c's memories still have to make in the running
 // March. With every memory in a group of its own, each takes a cycle at least.
-task automatic bira_accesses_left(input int c, output int left);
+task automatic bira_accesses_left(input int c, output int left); /*verilator no_inline_task*/
   left = 0;
   for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
     int size;
@@ -721,7 +721,7 @@ endtask
 localparam int LOCK_ATTEMPT_ACCESSES = 1200;  // accesses left when an attempt starts
 localparam int LOCK_TAP_MARGIN = 2;  // cycles around the estimated Update-DR
 
-task automatic test_bira_chain_lock();
+task automatic test_bira_chain_lock(); /*verilator no_inline_task*/
   slot_flags_t attempt_open;
   slot_flags_t status_open;
   seg_array_t rvalues;
@@ -837,7 +837,7 @@ endtask
 // Analysis with latency-2 collars on both controllers that have them, beside
 // latency-1 collars with random maps. The shadow value of memory 12 replaces
 // row 5, and one of its faults lies in that spare row.
-task automatic test_bira_lat2();
+task automatic test_bira_lat2(); /*verilator no_inline_task*/
   int none[$];
   bira_init();
   for (int m = 0; m < 16; m++) begin
@@ -908,7 +908,7 @@ task automatic test_bira_lat2();
 endtask
 
 // DISPATCH
-task automatic run_bira_test(input string name, output bit found);
+task automatic run_bira_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "bira_repair_flow": test_bira_repair_flow();

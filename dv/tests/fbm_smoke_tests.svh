@@ -43,7 +43,7 @@ typedef struct {
 fbm_cell_t fbm_cells[MEMORIES][$];
 
 function automatic logic [127:0] fbm_entry(int m, int element, int op, int row, int column,
-                                           logic [63:0] bits);
+                                           logic [63:0] bits); /*verilator no_inline_task*/
   logic [127:0] entry = '0;
   entry[11:0] = FBM_SYNC_WORD;
   entry[13:12] = 2'(m / SLOTS_PER_CONTROLLER);
@@ -56,7 +56,7 @@ function automatic logic [127:0] fbm_entry(int m, int element, int op, int row, 
   return entry;
 endfunction
 
-function automatic string fbm_text(logic [127:0] entry);
+function automatic string fbm_text(logic [127:0] entry); /*verilator no_inline_task*/
   return $sformatf("{ctrl %0d slot %0d element %0d op %0d row %0d column %0d bits %h}",
                    entry[13:12], entry[16:14], entry[20:17], entry[23:21], entry[34:24],
                    entry[37:35], entry[127:64]);
@@ -65,7 +65,7 @@ endfunction
 // March C- with a solid background and fast-column counting reads every word once in each of
 // elements 1 to 5, first operation, expecting 0 in 1, 3 and 5 and 1 in 2 and 4. Elements 3 and
 // 4 count down. A stuck cell fails the reads that expect the other value.
-function automatic void fbm_expect_march(int m, ref logic [127:0] expected[$]);
+function automatic void fbm_expect_march(int m, ref logic [127:0] expected[$]); /*verilator no_inline_task*/
   int mux = 1 << mem_col_bits(m);
   int words = mem_depth(m);
   for (int element = 1; element <= 5; element++) begin
@@ -87,12 +87,12 @@ function automatic void fbm_expect_march(int m, ref logic [127:0] expected[$]);
   end
 endfunction
 
-task automatic fbm_stuck(input int m, input int row, input int column, input int value);
+task automatic fbm_stuck(input int m, input int row, input int column, input int value); /*verilator no_inline_task*/
   mem_fault(m, FAULT_STUCK, row, column, value);
   fbm_cells[m].push_back('{row, column, value});
 endtask
 
-task automatic fbm_configure(input int diagnose, input int target, input int limit);
+task automatic fbm_configure(input int diagnose, input int target, input int limit); /*verilator no_inline_task*/
   int slots[$];
   logic [1023:0] value = '0;
   value[2:0] = 3'(diagnose);
@@ -105,7 +105,7 @@ task automatic fbm_configure(input int diagnose, input int target, input int lim
   mem_open(slots);
 endtask
 
-task automatic fbm_status(output logic [1023:0] status);
+task automatic fbm_status(output logic [1023:0] status); /*verilator no_inline_task*/
   int slots[$];
   slots.push_back(FBM_STATUS_SLOT);
   mem_open(slots);
@@ -115,7 +115,7 @@ task automatic fbm_status(output logic [1023:0] status);
 endtask
 
 // Compares the entries of each memory, in order, with the expected ones
-task automatic fbm_check(input int memories[$], input int limit_total);
+task automatic fbm_check(input int memories[$], input int limit_total); /*verilator no_inline_task*/
   int errors = 0;
   int total = 0;
   logic [127:0] expected[$];
@@ -152,7 +152,7 @@ endtask
 
 // Starts the three controllers in one scan, so that they run at the same time, and leaves their
 // status and FIFO status segments open for the drains
-task automatic fbm_start_all();
+task automatic fbm_start_all(); /*verilator no_inline_task*/
   int slots[$];
   seg_array_t wvalues;
   seg_array_t rvalues;
@@ -176,7 +176,7 @@ endtask
 // TESTS
 // All three controllers diagnosed and failing at once, latency-1 and latency-2 collars, with the
 // fault FIFOs in log-only operation so that they fill while entries wait.
-task automatic test_fbm_pins(input int limit, input int target = 0);
+task automatic test_fbm_pins(input int limit, input int target = 0); /*verilator no_inline_task*/
   int memories[$] = '{0, 4, 8, 12, 16};
   logic [1023:0] status;
   int expected_total = 0;
@@ -249,7 +249,7 @@ localparam logic [11:0] FBM_DROPPED_ADDR = 12'h060;
 localparam logic [11:0] FBM_STATUS_ADDR = 12'h064;
 
 task automatic fbm_apb_expect(input logic [11:0] addr, input logic [31:0] expected,
-                              input string name);
+                              input string name); /*verilator no_inline_task*/
   logic [31:0] data;
   logic slverr;
   apb_read(addr, data, slverr);
@@ -258,7 +258,7 @@ task automatic fbm_apb_expect(input logic [11:0] addr, input logic [31:0] expect
   end
 endtask
 
-task automatic test_fbm_writer(input bit backpressure);
+task automatic test_fbm_writer(input bit backpressure); /*verilator no_inline_task*/
   localparam logic [31:0] BASE = 32'h0001_0F80;
   logic slverr;
   logic [31:0] data;
@@ -292,7 +292,7 @@ task automatic test_fbm_writer(input bit backpressure);
   fbm_check(memories, -1);
 endtask
 
-task automatic run_fbm_smoke_test(input string name, output bit found);
+task automatic run_fbm_smoke_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "fbm_smoke_pins": test_fbm_pins(0);

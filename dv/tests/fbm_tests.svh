@@ -6,27 +6,27 @@ localparam int FBM_POLL_LIMIT = 20_000;
 
 // FAULTS
 // Every cell of a row stuck at value
-task automatic fbm_stuck_row(input int m, input int row, input int value);
+task automatic fbm_stuck_row(input int m, input int row, input int value); /*verilator no_inline_task*/
   for (int p = 0; p < mem_width(m) * (1 << mem_col_bits(m)); p++) begin
     mem_fault(m, FAULT_STUCK, row, p, value);
   end
 endtask
 
 // A cell of I/O io at the last address, which fails the last read of March C-
-task automatic fbm_stuck_last(input int m, input int io);
+task automatic fbm_stuck_last(input int m, input int io); /*verilator no_inline_task*/
   int mux = 1 << mem_col_bits(m);
   mem_fault(m, FAULT_STUCK, (1 << spec_row_bits(m)) - 1, io * mux + mux - 1, 1);
 endtask
 
 // Memory m's cells of I/O io stuck at 1 in rows 0 to count - 1, column 0
-task automatic fbm_stuck_cells(input int m, input int io, input int count);
+task automatic fbm_stuck_cells(input int m, input int io, input int count); /*verilator no_inline_task*/
   for (int r = 0; r < count; r++) mem_fault(m, FAULT_STUCK, r, io * (1 << mem_col_bits(m)), 1);
 endtask
 
 // APB POLLING
 bit fbm_busy_seen;
 
-task automatic fbm_wait_written(input int count);
+task automatic fbm_wait_written(input int count); /*verilator no_inline_task*/
   logic [31:0] word;
   logic [31:0] status;
   int polls = 0;
@@ -40,7 +40,7 @@ task automatic fbm_wait_written(input int count);
   if (polls >= FBM_POLL_LIMIT) tb_error($sformatf("fewer than %0d entries written", count));
 endtask
 
-task automatic fbm_wait_pin_words(input int count);
+task automatic fbm_wait_pin_words(input int count); /*verilator no_inline_task*/
   int waited = 0;
   while (fbm_pin_words.size() < count && waited < 200_000) begin
     @(negedge clk);
@@ -50,7 +50,7 @@ task automatic fbm_wait_pin_words(input int count);
 endtask
 
 // WRITES TO THE BUFFER
-function automatic void fbm_check_bursts(int expected);
+function automatic void fbm_check_bursts(int expected); /*verilator no_inline_task*/
   if (u_axi_mem.buffer_bursts != expected) begin
     tb_error($sformatf("%0d bursts into the buffer, expected %0d", u_axi_mem.buffer_bursts,
                        expected));
@@ -66,7 +66,7 @@ endfunction
 
 // Polls BIST_STATUS until every controller in mask is idle. When a
 // controller's busy has fallen, all of its entries must be out on the pins.
-task automatic fbm_watch_busy(input int mask);
+task automatic fbm_watch_busy(input int mask); /*verilator no_inline_task*/
   logic [31:0] word;
   bit idle[CONTROLLERS];
   int polls = 0;
@@ -97,7 +97,7 @@ endtask
 // read latency 1 and 2, on all three controllers with controller 2 not
 // diagnosed. The fail logs are popped slowly through the TAP, so the FIFOs
 // fill while entries wait.
-task automatic test_fbm_pins_faults();
+task automatic test_fbm_pins_faults(); /*verilator no_inline_task*/
   int total;
   int diagnosed = 3'b011;
   mem_init();
@@ -142,7 +142,7 @@ task automatic test_fbm_pins_faults();
 endtask
 
 // Analysis with diagnosis gives the same repairs as without it.
-task automatic test_fbm_pins_bira();
+task automatic test_fbm_pins_bira(); /*verilator no_inline_task*/
   int mask = 3'b101;
   int total;
   logic [37:0] solution[CONTROLLERS][SLOTS_PER_CONTROLLER];
@@ -202,7 +202,7 @@ endtask
 // Three diagnosed controllers fail on every r0 read at once. The entries are
 // framed and matched, and the rate is measured against the plan's 8 cycles an
 // entry on the pins and 24 a controller with three uploading.
-task automatic test_fbm_pins_rate();
+task automatic test_fbm_pins_rate(); /*verilator no_inline_task*/
   int memory[CONTROLLERS] = '{2, 10, 18};
   longint quiet_first[CONTROLLERS];
   longint quiet_last[CONTROLLERS];
@@ -299,7 +299,7 @@ endtask
 // A pattern set runs through two nodes, one of them with compare off, while a
 // controller uploads. The nodes and cores follow the stream model, and only
 // entries reach the pins.
-task automatic test_fbm_pins_stream();
+task automatic test_fbm_pins_stream(); /*verilator no_inline_task*/
   int nodes[$] = '{1, 4};
   int status_slots[$];
   int total;
@@ -355,7 +355,7 @@ endtask
 // limit, with every controller started at once. Each memory's entries must be
 // the start of the model's, all of them without a limit, and the counts must
 // add up.
-task automatic fbm_random_algorithm(input int c);
+task automatic fbm_random_algorithm(input int c); /*verilator no_inline_task*/
   int value = 0;
   for (int e = 0; e < 16; e++) begin
     int ops[$];
@@ -375,7 +375,7 @@ task automatic fbm_random_algorithm(input int c);
   plan_xor_mask[c] = $urandom_range(16383);
 endtask
 
-task automatic test_fbm_random();
+task automatic test_fbm_random(); /*verilator no_inline_task*/
   for (int run = 0; run < 2; run++) begin
     int diagnose = $urandom_range(7, 1);
     bit target = IST_EN && $urandom_range(1);
@@ -432,7 +432,7 @@ endtask
 // MEMORY
 // More than 256 entries into a buffer that spans a 4 KB boundary. The AXI
 // model checks every burst against the boundary and the buffer.
-task automatic test_fbm_mem_boundary();
+task automatic test_fbm_mem_boundary(); /*verilator no_inline_task*/
   int total;
   bira_init();
   fbm_axi_prepare();
@@ -460,7 +460,7 @@ endtask
 // A buffer that fills exactly, one that overflows, an error response, a
 // disabled writer and a size of 0. The March always ends.
 task automatic fbm_mem_case(input int size, input bit enable, input int error_at, input int written,
-                            input bit overflow, input string step);
+                            input bit overflow, input string step); /*verilator no_inline_task*/
   int total = fbm_model_total(3'b010);
   u_axi_mem.forget_words(32'h0006_0000, 4 * 64);
   u_axi_mem.buffer_bursts = 0;
@@ -481,7 +481,7 @@ endtask
 
 // The writer disabled in mid-run: the entry in flight completes and counts,
 // and every later one is dropped.
-task automatic fbm_mem_disable(input int total);
+task automatic fbm_mem_disable(input int total); /*verilator no_inline_task*/
   logic [31:0] word;
   int written;
   u_axi_mem.forget_words(32'h0006_0000, 4 * 64);
@@ -509,7 +509,7 @@ endtask
 
 // A write of FBM_CTRL with bit 0 while busy is 1, with a response held back so
 // that busy stays 1: enable stays set and nothing is cleared.
-task automatic fbm_mem_clear_busy(input int total);
+task automatic fbm_mem_clear_busy(input int total); /*verilator no_inline_task*/
   logic [31:0] status;
   logic [31:0] written;
   logic [31:0] dropped;
@@ -541,7 +541,7 @@ task automatic fbm_mem_clear_busy(input int total);
   fbm_check_bursts(total);
 endtask
 
-task automatic test_fbm_mem_limits();
+task automatic test_fbm_mem_limits(); /*verilator no_inline_task*/
   int total;
   bira_init();
   fbm_axi_prepare();
@@ -565,7 +565,7 @@ endtask
 
 // The sequencer lock, or no writer in a build without the sequencer: every
 // entry is dropped and the March ends.
-task automatic test_fbm_mem_lock();
+task automatic test_fbm_mem_lock(); /*verilator no_inline_task*/
   int total;
   logic [31:0] word;
   bira_init();
@@ -598,7 +598,7 @@ localparam int FBM_END_TIMEOUT = 0;
 localparam int FBM_END_PREEMPT = 1;
 localparam int FBM_END_WRITE_ERROR = 2;
 
-task automatic fbm_mem_sequence(input int ending);
+task automatic fbm_mem_sequence(input int ending); /*verilator no_inline_task*/
   seg_array_t wvalues;
   logic [31:0] word;
   string step;
@@ -662,7 +662,7 @@ task automatic fbm_mem_sequence(input int ending);
   fbm_expect_status(total, 0, step);
 endtask
 
-task automatic test_fbm_mem_preempt();
+task automatic test_fbm_mem_preempt(); /*verilator no_inline_task*/
   bira_init();
   fbm_axi_prepare(16, 70);
   plan_enable[2] = 1'b1;
@@ -681,7 +681,7 @@ endtask
 // last reads fail in several memories, waits for them and ends. Write
 // responses are slow, so the last entries are still in flight at the end of
 // the March. Every entry must be in the buffer when the run is done.
-task automatic test_fbm_keyon();
+task automatic test_fbm_keyon(); /*verilator no_inline_task*/
   seg_array_t wvalues;
   logic [31:0] word;
   int end_command;
@@ -754,7 +754,7 @@ endtask
 // cycles, so the limit is reached in the cycle of a take. Then the count runs
 // on into a second March, and limit 0 gives every entry.
 task automatic fbm_limit_run(input int limit, input bit configure, input int expected[MEMORIES],
-                             input int uploaded, input int dropped, input string step);
+                             input int uploaded, input int dropped, input string step); /*verilator no_inline_task*/
   longint cycle[2];
   bit write;
   logic [13:0] addr;
@@ -782,7 +782,7 @@ task automatic fbm_limit_run(input int limit, input bit configure, input int exp
   end
 endtask
 
-task automatic test_fbm_limit();
+task automatic test_fbm_limit(); /*verilator no_inline_task*/
   int expected[MEMORIES];
   int total;
   longint first;
@@ -832,7 +832,7 @@ endtask
 // i_trst_n in mid-upload changes nothing. i_rst_n cuts the entry off, and
 // the unit, the writer's registers and the pins are back at reset from the
 // first cycle after it.
-task automatic test_fbm_resets();
+task automatic test_fbm_resets(); /*verilator no_inline_task*/
   logic [31:0] word;
   logic [1023:0] status;
   int words_after;
@@ -902,7 +902,7 @@ endtask
 // The closed path, then every slot open, which places every SIB and segment,
 // then the closed path again, each slot's position checked against the
 // specification's slot table.
-function automatic int fbm_spec_width(int slot);
+function automatic int fbm_spec_width(int slot); /*verilator no_inline_task*/
   if (slot == 0) return 35;
   if (slot <= 16) return slot % 2 == 1 ? 46 : 37;
   if (slot < 77) begin
@@ -934,7 +934,7 @@ function automatic int fbm_spec_width(int slot);
   endcase
 endfunction
 
-task automatic test_fbm_path();
+task automatic test_fbm_path(); /*verilator no_inline_task*/
   int slots[$];
   int position;
   logic [31:0] word;
@@ -973,7 +973,7 @@ endtask
 
 // Without the unit its slots never open, failing reads give records only, the
 // pins carry the returned stream and the writer's registers see no entry.
-task automatic test_fbm_off();
+task automatic test_fbm_off(); /*verilator no_inline_task*/
   int slots[$];
   bira_init();
   slots.push_back(FBM_CONFIG_SLOT);
@@ -1003,7 +1003,7 @@ endtask
 // Rows above 255 and failing bits above 31 reach the upper fields of the
 // entry only with the default table. A short algorithm keeps the runs of 4K
 // words short, on the pins and then into the buffer.
-task automatic test_fbm_default_table();
+task automatic test_fbm_default_table(); /*verilator no_inline_task*/
   int total;
   bira_init();
   plan_enable[8] = 1'b1;
@@ -1045,7 +1045,7 @@ task automatic test_fbm_default_table();
 endtask
 
 // DISPATCH
-task automatic run_fbm_test(input string name, output bit found);
+task automatic run_fbm_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "fbm_pins_faults": test_fbm_pins_faults();

@@ -3,7 +3,7 @@
 // FUSE IMAGES
 // A random value in repair value format with the given enables, fields within
 // the memory's widths
-function automatic logic [37:0] fuse_random_value(int m, int enables);
+function automatic logic [37:0] fuse_random_value(int m, int enables); /*verilator no_inline_task*/
   int rows = 1 << spec_row_bits(m);
   int ios = 1 << spec_io_bits(m);
   return repair_value_of(enables & 3, $urandom_range(rows - 1), $urandom_range(rows - 1),
@@ -12,7 +12,7 @@ endfunction
 
 // Fills the rest of the image: a record of exactly the space left where one
 // exists, else skip records
-function automatic void fuse_fill_tail();
+function automatic void fuse_fill_tail(); /*verilator no_inline_task*/
   int left;
   for (int m = 0; m < MEMORIES; m++) begin
     for (int enables = 15; enables >= 0; enables--) begin
@@ -34,7 +34,7 @@ localparam int MIX_ALTERNATE = 4;
 localparam int MIX_ONE_MEMORY = 5;
 localparam int MIXES = 6;
 
-function automatic string fuse_mix_name(int mix);
+function automatic string fuse_mix_name(int mix); /*verilator no_inline_task*/
   case (mix)
     MIX_SKIP: return "skip records only";
     MIX_SHORT: return "shortest records";
@@ -46,7 +46,7 @@ function automatic string fuse_mix_name(int mix);
 endfunction
 
 // A full fuse of one record mix
-function automatic void fuse_build_full(int mix);
+function automatic void fuse_build_full(int mix); /*verilator no_inline_task*/
   int count = 0;
   fuse_image_clear();
   forever begin
@@ -71,7 +71,7 @@ function automatic void fuse_build_full(int mix);
 endfunction
 
 // A short list of random records and skips
-function automatic void fuse_build_random(int records);
+function automatic void fuse_build_random(int records); /*verilator no_inline_task*/
   fuse_image_clear();
   for (int i = 0; i < records; i++) begin
     int m = $urandom_range(MEMORIES - 1);
@@ -81,20 +81,20 @@ function automatic void fuse_build_random(int records);
 endfunction
 
 // Puts the model image into the OTP and resets, so that the block loads it
-task automatic fuse_load_image(input bit read_chain = 1'b1);
+task automatic fuse_load_image(input bit read_chain = 1'b1); /*verilator no_inline_task*/
   model_to_otp();
   repair_reset(read_chain);
 endtask
 
 // FAULT MAPS
 // One stuck cell in the main array
-task automatic fuse_cell_fault(input int m, input int row, input int io, input int value = 1);
+task automatic fuse_cell_fault(input int m, input int row, input int io, input int value = 1); /*verilator no_inline_task*/
   mem_fault(m, FAULT_STUCK, row, io * (1 << mem_col_bits(m)) + (row % (1 << mem_col_bits(m))),
             value);
 endtask
 
 // Two stuck I/Os and two rows that fail on other I/Os, which take every spare
-task automatic fuse_every_spare_faults(input int m);
+task automatic fuse_every_spare_faults(input int m); /*verilator no_inline_task*/
   int rows = 1 << spec_row_bits(m);
   mem_fault(m, FAULT_IO, 0, 1, 1);
   mem_fault(m, FAULT_IO, 0, mem_width(m) - 2, 1);
@@ -103,7 +103,7 @@ task automatic fuse_every_spare_faults(input int m);
 endtask
 
 // Up to three stuck cells on distinct rows and I/Os, and sometimes a stuck I/O
-task automatic fuse_random_faults(input int m);
+task automatic fuse_random_faults(input int m); /*verilator no_inline_task*/
   int rows = 1 << spec_row_bits(m);
   int cells = $urandom_range(3, 1);
   int row_base = $urandom_range(rows - 1);
@@ -116,14 +116,14 @@ task automatic fuse_random_faults(input int m);
 endtask
 
 // Test, analysis and Apply on a controller's enabled memories
-task automatic fuse_test_and_apply(input int c);
+task automatic fuse_test_and_apply(input int c); /*verilator no_inline_task*/
   repair_configure(c);
   repair_run(c);
   repair_apply();
 endtask
 
 // LOAD
-task automatic test_fuse_load_timing();
+task automatic test_fuse_load_timing(); /*verilator no_inline_task*/
   int worst = 0;
   int worst_mix = 0;
   repair_init();
@@ -157,7 +157,7 @@ task automatic test_fuse_load_timing();
 endtask
 
 // Good records, then a bad one, then more good ones that must not load
-task automatic fuse_error_image(input int kind);
+task automatic fuse_error_image(input int kind); /*verilator no_inline_task*/
   int bad;
   fuse_image_clear();
   void'(fuse_image_append(1, longint'(fuse_random_value(1, 5))));
@@ -198,7 +198,7 @@ task automatic fuse_error_image(input int kind);
   end
 endtask
 
-task automatic test_fuse_load_error();
+task automatic test_fuse_load_error(); /*verilator no_inline_task*/
   repair_init();
   for (int kind = 1; kind <= 3; kind++) begin
     $display("load stopped by error %0d", kind);
@@ -218,7 +218,7 @@ task automatic test_fuse_load_error();
   end
 endtask
 
-task automatic test_fuse_skip_override();
+task automatic test_fuse_skip_override(); /*verilator no_inline_task*/
   logic [37:0] last;
   repair_init();
   fuse_image_clear();
@@ -247,7 +247,7 @@ task automatic test_fuse_skip_override();
   end
 endtask
 
-task automatic test_fuse_load_resets();
+task automatic test_fuse_load_resets(); /*verilator no_inline_task*/
   int reference;
   logic [63:0] data;
   logic [63:0] readback;
@@ -331,7 +331,7 @@ endtask
 // PROGRAM
 // Interrupts Program by a reset after each OTP word it writes, then checks
 // that the list still loads and that a second Program completes it.
-task automatic test_fuse_program_reset();
+task automatic test_fuse_program_reset(); /*verilator no_inline_task*/
   int memories[3] = '{0, 3, 5};
   logic [31:0] old_image[OTP_WORDS];
   logic [37:0] solution[MEMORIES];
@@ -412,7 +412,7 @@ endtask
 
 // The design-review case: the repair survives a verify run between Apply and
 // Program.
-task automatic test_fuse_verify_program();
+task automatic test_fuse_verify_program(); /*verilator no_inline_task*/
   logic [37:0] applied[MEMORIES];
   repair_init();
   for (int m = 0; m < 4; m++) begin
@@ -437,7 +437,7 @@ task automatic test_fuse_verify_program();
 endtask
 
 // Two rounds on two controllers, each memory taking every spare
-task automatic test_fuse_two_rounds();
+task automatic test_fuse_two_rounds(); /*verilator no_inline_task*/
   int first_end;
   repair_init();
   for (int round = 0; round < 2; round++) begin
@@ -471,7 +471,7 @@ task automatic test_fuse_two_rounds();
   repair_verify(1);
 endtask
 
-task automatic test_fuse_full();
+task automatic test_fuse_full(); /*verilator no_inline_task*/
   repair_init();
   for (int variant = 0; variant < 2; variant++) begin
     fuse_image_clear();
@@ -493,7 +493,7 @@ task automatic test_fuse_full();
   end
 endtask
 
-task automatic test_fuse_mismatch();
+task automatic test_fuse_mismatch(); /*verilator no_inline_task*/
   int stuck = -1;
   repair_init();
   fuse_image_clear();
@@ -535,7 +535,7 @@ localparam int STUCK_BODY = 1;
 localparam int STUCK_START = 2;
 localparam int STUCK_OLD_END = 3;
 
-function automatic string fuse_stuck_name(int place);
+function automatic string fuse_stuck_name(int place); /*verilator no_inline_task*/
   case (place)
     STUCK_SKIP: return "a skip record";
     STUCK_BODY: return "a new record's body";
@@ -545,7 +545,7 @@ function automatic string fuse_stuck_name(int place);
 endfunction
 
 // A bit of the last planned Program in the given place that the Program has to set
-function automatic int fuse_pick_stuck(int place);
+function automatic int fuse_pick_stuck(int place); /*verilator no_inline_task*/
   int candidates[$];
   for (int i = 0; i < fuse_program_records(); i++) begin
     int start = fuse_program_record_start(i);
@@ -566,7 +566,7 @@ function automatic int fuse_pick_stuck(int place);
   return candidates[$urandom_range(candidates.size() - 1)];
 endfunction
 
-task automatic fuse_mismatch_round(input int place, input bit leftover);
+task automatic fuse_mismatch_round(input int place, input bit leftover); /*verilator no_inline_task*/
   int memories[3] = '{16, 17, 21};
   logic [37:0] old_value[MEMORIES];
   logic [37:0] applied[MEMORIES];
@@ -654,7 +654,7 @@ endtask
 // The last set bit after the list end is bit 31 of a word: the word of the
 // list end, a later word where the skip records end exactly on the next word
 // boundary, and the last fuse bit, which leaves no room (fuse-full).
-task automatic fuse_boundary_round(input int round);
+task automatic fuse_boundary_round(input int round); /*verilator no_inline_task*/
   int memories[2] = '{2, 5};
   logic [37:0] applied[MEMORIES];
   int old_end;
@@ -724,12 +724,12 @@ task automatic fuse_boundary_round(input int round);
   end
 endtask
 
-task automatic test_fuse_leftover_boundary();
+task automatic test_fuse_leftover_boundary(); /*verilator no_inline_task*/
   repair_init();
   for (int round = 0; round < 3; round++) fuse_boundary_round(round);
 endtask
 
-task automatic test_fuse_mismatch_reload();
+task automatic test_fuse_mismatch_reload(); /*verilator no_inline_task*/
   repair_init();
   fuse_mismatch_round(STUCK_SKIP, 1'b1);
   fuse_mismatch_round(STUCK_BODY, 1'b0);
@@ -740,7 +740,7 @@ endtask
 
 // Requests that must be refused, and the hold on the memories while the loader
 // owns the chain
-task automatic test_fuse_refusals();
+task automatic test_fuse_refusals(); /*verilator no_inline_task*/
   int slots[$];
   logic [1023:0] status;
   int polls;
@@ -830,7 +830,7 @@ endtask
 // PROGRAM WHILE ANALYSIS RUNS
 // BIST_STATUS[0] must show analysis_busy before and after a request, so that
 // the request came while it was 1.
-task automatic fuse_expect_analysis(input string step);
+task automatic fuse_expect_analysis(input string step); /*verilator no_inline_task*/
   logic [31:0] word;
   reg_read("BIST_STATUS", word, 0);
   if (reg_get(word, "BIST_STATUS.analysis_busy") != 1) begin
@@ -840,7 +840,7 @@ endtask
 
 // A refused Program ends at once with error 5, touches no OTP word and
 // changes neither the list end nor the unfused bits.
-task automatic fuse_expect_refused(input string step);
+task automatic fuse_expect_refused(input string step); /*verilator no_inline_task*/
   logic [31:0] word;
   logic [31:0] irq;
   reg_read("FUSE_STATUS", word);
@@ -869,7 +869,7 @@ endtask
 
 localparam int FUSE_APB_MARGIN = 2;  // cycles around the write's access cycle
 
-task automatic test_fuse_analysis_busy();
+task automatic test_fuse_analysis_busy(); /*verilator no_inline_task*/
   logic [31:0] command;
   logic [31:0] word;
   logic [1023:0] status;
@@ -970,7 +970,7 @@ task automatic test_fuse_analysis_busy();
 endtask
 
 // The whole flow on every controller
-task automatic test_fuse_repair_flow();
+task automatic test_fuse_repair_flow(); /*verilator no_inline_task*/
   repair_init();
   for (int m = 0; m < MEMORIES; m++) begin
     plan_enable[m] = 1'b1;
@@ -994,7 +994,7 @@ task automatic test_fuse_repair_flow();
 endtask
 
 // DISPATCH
-task automatic run_fuse_test(input string name, output bit found);
+task automatic run_fuse_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "fuse_load_timing": test_fuse_load_timing();

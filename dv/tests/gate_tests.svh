@@ -7,7 +7,7 @@ int gate_checked_bits = 0;
 
 // Each bit must be 0 or 1. Ports of one bit are named without an index.
 function automatic void gate_check_known(input string name, input logic [63:0] value,
-                                         input int width, input int cycle);
+                                         input int width, input int cycle); /*verilator no_inline_task*/
   string bit_name;
   for (int i = 0; i < width; i++) begin
     gate_checked_bits++;
@@ -21,7 +21,7 @@ endfunction
 // The testbench holds i_rst_n low from power-up for ten cycles before any test
 // starts, so the design comes out of reset from unknown register values. This
 // test then samples the control outputs on every falling edge.
-task automatic test_gate_reset_x();
+task automatic test_gate_reset_x(); /*verilator no_inline_task*/
   for (int cycle = 0; cycle < GATE_RESET_CYCLES; cycle++) begin
     @(negedge clk);
     gate_check_known("o_tbus_valid", 64'(o_tbus_valid), 1, cycle);
@@ -52,7 +52,7 @@ task automatic test_gate_reset_x();
 endtask
 
 // DISPATCH
-task automatic run_gate_test(input string name, output bit found);
+task automatic run_gate_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "gate_reset_x": test_gate_reset_x();

@@ -24,7 +24,7 @@ always @(posedge clk) begin : ist_monitors
   end
 end
 
-task automatic ist_prepare(int latency_max = 20, int ready_percent = 70);
+task automatic ist_prepare(int latency_max = 20, int ready_percent = 70); /*verilator no_inline_task*/
   u_axi_mem.clear();
   u_axi_mem.set_random(latency_max, ready_percent);
   u_axi_mem.checking = 1'b1;
@@ -34,20 +34,20 @@ task automatic ist_prepare(int latency_max = 20, int ready_percent = 70);
   ist_program_reset();
 endtask
 
-task automatic ist_finish_checks();
+task automatic ist_finish_checks(); /*verilator no_inline_task*/
   if (u_axi_mem.protocol_errors != 0) begin
     tb_error($sformatf("%0d AXI protocol errors", u_axi_mem.protocol_errors));
   end
 endtask
 
-task automatic ist_run(input logic [31:0] prog_addr, input logic [31:0] result_addr);
+task automatic ist_run(input logic [31:0] prog_addr, input logic [31:0] result_addr); /*verilator no_inline_task*/
   bit done;
   ist_load(prog_addr, result_addr);
   ist_start();
   ist_wait(IST_WAIT_LIMIT, done);
 endtask
 
-function automatic seg_array_t zero_values();
+function automatic seg_array_t zero_values(); /*verilator no_inline_task*/
   seg_array_t values;
   foreach (values[s]) values[s] = '0;
   return values;
@@ -55,7 +55,7 @@ endfunction
 
 // Bus words that are never a control word, so idle nodes and the stream
 // model ignore them
-function automatic void idle_words(int count, output logic [BUS_WIDTH-1:0] words[$]);
+function automatic void idle_words(int count, output logic [BUS_WIDTH-1:0] words[$]); /*verilator no_inline_task*/
   logic [BUS_WIDTH-1:0] word;
   words.delete();
   repeat (count) begin
@@ -64,7 +64,7 @@ function automatic void idle_words(int count, output logic [BUS_WIDTH-1:0] words
   end
 endfunction
 
-function automatic bit returned_prefix(logic [BUS_WIDTH-1:0] played[$]);
+function automatic bit returned_prefix(logic [BUS_WIDTH-1:0] played[$]); /*verilator no_inline_task*/
   if (bus_returned.size() > played.size()) return 1'b0;
   foreach (bus_returned[i]) if (bus_returned[i].data !== played[i]) return 1'b0;
   return 1'b1;
@@ -76,7 +76,7 @@ endfunction
 // controller within its response limit. Some expected bits are flipped so
 // that nodes fail.
 task automatic six_core_stream(input int patterns, input int slices, input int flips,
-                               output logic [BUS_WIDTH-1:0] played[$]);
+                               output logic [BUS_WIDTH-1:0] played[$]); /*verilator no_inline_task*/
   int lengths[CHANNELS];
   net_deselect_all();
   net_geometry(12, 6, slices);
@@ -109,7 +109,7 @@ endtask
 // The sequencer opens and writes the global and node segments, plays the
 // stream and reads every node's status into the result block right after
 // the PLAY. Returns the measured play rate in bus words per cycle.
-task automatic ist_play_six_cores(input int patterns, output real rate);
+task automatic ist_play_six_cores(input int patterns, output real rate); /*verilator no_inline_task*/
   logic [BUS_WIDTH-1:0] played[$];
   seg_array_t wvalues;
   seg_array_t rvalues;
@@ -175,7 +175,7 @@ task automatic ist_play_six_cores(input int patterns, output real rate);
   $display("played %0d bus words in %0d cycles", bus_returned.size(), span);
 endtask
 
-task automatic test_ist_play_stream();
+task automatic test_ist_play_stream(); /*verilator no_inline_task*/
   real rate;
   ist_prepare(24, 70);
   reg_write("IRQ_ENABLE", reg_put("IRQ_ENABLE.ist_done", 1));
@@ -184,7 +184,7 @@ task automatic test_ist_play_stream();
 endtask
 
 // Read latency fixed at 16 without backpressure: PLAY keeps one word per cycle.
-task automatic test_ist_play_rate();
+task automatic test_ist_play_rate(); /*verilator no_inline_task*/
   real rate;
   ist_prepare();
   u_axi_mem.set_fixed(16);
@@ -199,7 +199,7 @@ endtask
 // stuck cell gives a few fault records, which stay in the fail log and are
 // then read and popped over APB. A second run waits for controller 1, which
 // never ran, and times out.
-task automatic test_ist_march_wait();
+task automatic test_ist_march_wait(); /*verilator no_inline_task*/
   seg_array_t wvalues;
   seg_array_t rvalues;
   logic [31:0] word;
@@ -316,7 +316,7 @@ endtask
 // TAP PREEMPTION
 // The sequencer opens SIBs and plays a long stream. The TAP takes the
 // network in mid-burst, and its first scan must see the closed network.
-task automatic test_ist_tap_preempt();
+task automatic test_ist_tap_preempt(); /*verilator no_inline_task*/
   logic [BUS_WIDTH-1:0] played[$];
   int play_command;
   longint update_cycle;
@@ -354,7 +354,7 @@ endtask
 
 // The pin-bus enable set during a PLAY: the run ends with error 5 and the
 // input register takes the pins.
-task automatic test_ist_pinbus_preempt();
+task automatic test_ist_pinbus_preempt(); /*verilator no_inline_task*/
   logic [BUS_WIDTH-1:0] played[$];
   logic [BUS_WIDTH-1:0] pins[$];
   int play_command;
@@ -405,7 +405,7 @@ task automatic test_ist_pinbus_preempt();
 endtask
 
 // ERRORS
-task automatic test_ist_errors();
+task automatic test_ist_errors(); /*verilator no_inline_task*/
   logic [BUS_WIDTH-1:0] played[$];
   logic [31:0] word;
   logic [31:0] prog;
@@ -541,7 +541,7 @@ endtask
 // Every write response of the result block is held until the sequencer has
 // passed END. Waits until every issued write has its data in and its
 // response held.
-task automatic ist_wait_writes_held();
+task automatic ist_wait_writes_held(); /*verilator no_inline_task*/
   int stable = 0;
   int waited = 0;
   while (stable < 30 && waited < 5000) begin
@@ -558,7 +558,7 @@ endtask
 // A recorded scan and END, started with the responses held. Returns once the
 // recorded words wait for their responses and END has been fetched.
 task automatic ist_start_held(input logic [31:0] prog_addr, input logic [31:0] result_addr,
-                              output int end_command);
+                              output int end_command); /*verilator no_inline_task*/
   int no_slots[$];
   logic [31:0] end_addr;
   bit fetched;
@@ -592,7 +592,7 @@ task automatic ist_start_held(input logic [31:0] prog_addr, input logic [31:0] r
              ) | reg_put("IST_STATUS.done", 1));
 endtask
 
-task automatic test_ist_result_outstanding();
+task automatic test_ist_result_outstanding(); /*verilator no_inline_task*/
   seg_array_t rvalues;
   logic [31:0] word;
   int end_command;
@@ -658,7 +658,7 @@ endtask
 // RESETS
 // i_rst_n alone in a PLAY, with an APB access waiting through the reset,
 // then a run started at once. i_trst_n in a PLAY, which it must not disturb.
-task automatic test_ist_resets();
+task automatic test_ist_resets(); /*verilator no_inline_task*/
   logic [BUS_WIDTH-1:0] played[$];
   logic [31:0] word;
   logic [4095:0] dout;
@@ -755,7 +755,7 @@ typedef struct {
 } spec_field_t;
 
 // The map of the specification's register table
-function automatic void spec_registers(output spec_reg_t regs[$]);
+function automatic void spec_registers(output spec_reg_t regs[$]); /*verilator no_inline_task*/
   regs = '{
       '{"BUILD", 1, 'h000, 0},
       '{"IST_CTRL", 1, 'h004, 0},
@@ -786,7 +786,7 @@ function automatic void spec_registers(output spec_reg_t regs[$]);
   };
 endfunction
 
-function automatic void spec_fields(output spec_field_t fields[$]);
+function automatic void spec_fields(output spec_field_t fields[$]); /*verilator no_inline_task*/
   fields = '{
       '{"BUILD.ist_en", 0, 1},
       '{"BUILD.bira_en", 1, 1},
@@ -866,7 +866,7 @@ function automatic void spec_fields(output spec_field_t fields[$]);
   };
 endfunction
 
-function automatic bit reg_read_only(string name);
+function automatic bit reg_read_only(string name); /*verilator no_inline_task*/
   return name != "IST_CTRL" && name != "IST_PROG_ADDR" && name != "IST_RESULT_ADDR" &&
       name != "IRQ_STATUS" && name != "IRQ_ENABLE" && name != "FUSE_CMD" && name != "FAILLOG_POP" &&
       name != "AUTH_CTRL" && name != "FBM_CTRL" && name != "FBM_BASE" && name != "FBM_SIZE" &&
@@ -874,7 +874,7 @@ function automatic bit reg_read_only(string name);
 endfunction
 
 // The header against the specification's table
-task automatic test_ist_regs_header();
+task automatic test_ist_regs_header(); /*verilator no_inline_task*/
   spec_reg_t   regs  [$];
   spec_field_t fields[$];
   spec_registers(regs);
@@ -921,7 +921,7 @@ task automatic test_ist_regs_header();
 endtask
 
 // Reset values, access kinds, reserved bits and errors of the whole map
-task automatic test_ist_regs();
+task automatic test_ist_regs(); /*verilator no_inline_task*/
   spec_reg_t regs[$];
   logic [11:0] unmapped[$] = '{
       'h01C,
@@ -1084,7 +1084,7 @@ endtask
 // MISALIGNED ACCESSES
 // Offsets 1 to 3 of mapped registers answer with pslverr, and a write there
 // changes nothing, a W1C bit and a keyed command included.
-task automatic test_ist_regs_misaligned();
+task automatic test_ist_regs_misaligned(); /*verilator no_inline_task*/
   string names[$] = '{
       "BUILD",
       "IST_CTRL",
@@ -1174,7 +1174,7 @@ endtask
 // the W1C of ist_done lands at offsets around it. Whatever the offset, a set
 // must never be lost: the bit either stays set, or it was seen on o_irq
 // before the clear.
-task automatic test_ist_irq_contention();
+task automatic test_ist_irq_contention(); /*verilator no_inline_task*/
   logic [31:0] word;
   logic [31:0] rdata;
   logic slverr;
@@ -1254,7 +1254,7 @@ endtask
 // A stuck I/O fills controller 0's fail log. The TAP pops through the FIFO
 // status segment while APB pops at offsets around the TAP's Update-DR. In
 // the cycle where both land, exactly one record must go.
-task automatic test_ist_faillog_pop();
+task automatic test_ist_faillog_pop(); /*verilator no_inline_task*/
   logic [1023:0] status;
   logic [31:0] word;
   logic [31:0] rdata;
@@ -1339,7 +1339,7 @@ endtask
 // UNIT STATE THROUGH THE REGISTERS
 // A March with analysis finds a stuck cell, then Apply and Program over
 // FUSE_CMD fuse the repair.
-task automatic test_ist_unit_status();
+task automatic test_ist_unit_status(); /*verilator no_inline_task*/
   logic [31:0] word;
   logic [31:0] expected;
   int polls;
@@ -1439,7 +1439,7 @@ task automatic test_ist_unit_status();
 endtask
 
 // BUILD WITHOUT THE SEQUENCER
-task automatic test_ist_build_ist0();
+task automatic test_ist_build_ist0(); /*verilator no_inline_task*/
   ist_prepare();
   reg_expect("BUILD", 0, 0, reg_put("BUILD.ist_en", 1));
   void'(ist_put_end());
@@ -1455,7 +1455,7 @@ task automatic test_ist_build_ist0();
   ist_finish_checks();
 endtask
 
-task automatic run_ist_test(input string name, output bit found);
+task automatic run_ist_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "ist_play_stream": test_ist_play_stream();

@@ -3,7 +3,7 @@
 // COMMON SETUP
 // The node monitor expects idle nodes, so it is off while the logic BIST
 // owns cores. The trace check covers the core ports instead.
-task automatic lbist_prepare();
+task automatic lbist_prepare(); /*verilator no_inline_task*/
   node_check = 1'b0;
   lb_check_mask = '1;
   lb_apb_probe = -1;
@@ -12,12 +12,12 @@ task automatic lbist_prepare();
 endtask
 
 task automatic lbist_use(int unsigned seed, int length, int patterns, int window,
-                         logic [NUM_NODES-1:0] cores);
+                         logic [NUM_NODES-1:0] cores); /*verilator no_inline_task*/
   lb_setup = '{seed, length, patterns, window, cores};
   lbist_configure();
 endtask
 
-function automatic int unsigned nonzero_seed();
+function automatic int unsigned nonzero_seed(); /*verilator no_inline_task*/
   int unsigned seed;
   seed = $urandom();
   return seed == 0 ? 32'h1 : seed;
@@ -26,7 +26,7 @@ endfunction
 // SIGNATURES
 // All eight cores, with the load length equal to, shorter and longer than
 // the chains, each run from another seed.
-task automatic test_lbist_signatures();
+task automatic test_lbist_signatures(); /*verilator no_inline_task*/
   lbist_prepare();
   for (int n = 0; n < NUM_NODES; n++) lbist_core_setup(n, 6, 10, $urandom_range(3, 1), 1);
   lbist_use(nonzero_seed(), 8, 4, 20, '1);
@@ -43,7 +43,7 @@ endtask
 // INJECTED ERRORS
 // The same run twice from the same cores, the second with one flipped
 // captured bit in one core. Only that core's signature may change.
-task automatic test_lbist_inject();
+task automatic test_lbist_inject(); /*verilator no_inline_task*/
   int lengths[NUM_NODES][CHANNELS];
   int ack[NUM_NODES];
   logic [NUM_NODES-1:0][31:0] clean;
@@ -87,7 +87,7 @@ endtask
 // Each run's time is measured at the core ports and must equal the formula.
 // The acknowledge delays go up to the window, and the fall of one core's
 // acknowledge makes the next capture wait.
-task automatic test_lbist_timing();
+task automatic test_lbist_timing(); /*verilator no_inline_task*/
   int slow;
   lbist_prepare();
   for (int n = 0; n < NUM_NODES; n++) lbist_core_setup(n, 3, 6, $urandom_range(3, 1), 1);
@@ -148,14 +148,14 @@ endtask
 // An acknowledge that falls too late, one stuck high and one that never
 // rises each end the run with that core's overrun, and the next run passes.
 // The model's run must be the case that the test sets up.
-function automatic void lbist_expect_overrun(logic [NUM_NODES-1:0] overrun, int loads);
+function automatic void lbist_expect_overrun(logic [NUM_NODES-1:0] overrun, int loads); /*verilator no_inline_task*/
   if (lbist_run_overrun() != int'(overrun) || lbist_run_loads() != loads) begin
     tb_error($sformatf("model run has overrun %b after %0d loads, the test wants %b after %0d",
                        8'(lbist_run_overrun()), lbist_run_loads(), overrun, loads));
   end
 endfunction
 
-task automatic test_lbist_overrun();
+task automatic test_lbist_overrun(); /*verilator no_inline_task*/
   int cores[$];
   logic [NUM_NODES-1:0] mask;
   int ack;
@@ -216,7 +216,7 @@ task automatic test_lbist_overrun();
 endtask
 
 // REFUSALS
-task automatic lbist_node_write(int n, bit enable);
+task automatic lbist_node_write(int n, bit enable); /*verilator no_inline_task*/
   int nodes[$];
   node_cfg[n].enable = enable;
   nodes = '{n};
@@ -224,7 +224,7 @@ task automatic lbist_node_write(int n, bit enable);
 endtask
 
 // Plays a pattern set on one node, ending with END unless open is set.
-task automatic lbist_node_stream(int n, bit open);
+task automatic lbist_node_stream(int n, bit open); /*verilator no_inline_task*/
   net_deselect_all();
   net_geometry(1, 1, 4);
   node_cfg[n] = '{1'b1, 1'b1, 4, 0, 0, 4, 10};
@@ -241,7 +241,7 @@ task automatic lbist_node_stream(int n, bit open);
   stream_finish();
 endtask
 
-task automatic test_lbist_refuse();
+task automatic test_lbist_refuse(); /*verilator no_inline_task*/
   int n;
   int slots[$];
   seg_array_t wvalues;
@@ -325,7 +325,7 @@ endtask
 
 // A pattern set that ends with an unacknowledged capture leaves the node's
 // request high, which refuses a start even once the node is disabled.
-task automatic test_lbist_refuse_open();
+task automatic test_lbist_refuse_open(); /*verilator no_inline_task*/
   int n;
   seg_array_t wvalues;
   seg_array_t rvalues;
@@ -374,7 +374,7 @@ endtask
 // A node enabled while the logic BIST owns its core reaches neither the core
 // nor the run. It is disabled again before the run ends, because the core
 // then returns to it.
-task automatic test_lbist_node_on();
+task automatic test_lbist_node_on(); /*verilator no_inline_task*/
   int n;
   lbist_state_t state;
   lbist_prepare();
@@ -396,7 +396,7 @@ endtask
 // CONCURRENT UNITS
 // Logic BIST on cores 0 to 3 while a scan stream tests cores 4 to 7 and a
 // March runs on controller 0.
-task automatic lbist_check_stream_nodes(logic [NUM_NODES-1:0] nodes);
+task automatic lbist_check_stream_nodes(logic [NUM_NODES-1:0] nodes); /*verilator no_inline_task*/
   longint expected;
   longint cycle;
   core_sample_t sample;
@@ -435,7 +435,7 @@ task automatic lbist_check_stream_nodes(logic [NUM_NODES-1:0] nodes);
   end
 endtask
 
-task automatic test_lbist_concurrent();
+task automatic test_lbist_concurrent(); /*verilator no_inline_task*/
   int stream_nodes[$];
   int status_slots[$];
   lbist_prepare();
@@ -482,7 +482,7 @@ endtask
 // i_rst_n in mid-run ends it and clears the unit. i_trst_n in mid-run
 // touches nothing. A TAP scan and an APB read start in the first cycle
 // after each reset.
-task automatic lbist_access_after_reset(bit running);
+task automatic lbist_access_after_reset(bit running); /*verilator no_inline_task*/
   lbist_state_t state;
   int slots[$];
   slots = '{LBIST_CONFIG_SLOT, LBIST_STATUS_SLOT, LBIST_SIG_SLOT};
@@ -501,7 +501,7 @@ task automatic lbist_access_after_reset(bit running);
   join
 endtask
 
-task automatic test_lbist_resets();
+task automatic test_lbist_resets(); /*verilator no_inline_task*/
   logic [SEG_MAX_BITS-1:0] value;
   lbist_prepare();
   for (int n = 0; n < NUM_NODES; n++) lbist_core_setup(n, 6, 12, $urandom_range(3, 1), 1);
@@ -540,7 +540,7 @@ endtask
 // signatures into the result block and raises the interrupt.
 localparam int KEYON_WAIT_DONE_TIMEOUT = 2000;
 
-task automatic test_lbist_keyon();
+task automatic test_lbist_keyon(); /*verilator no_inline_task*/
   seg_array_t wvalues;
   seg_array_t rvalues;
   int scan;
@@ -609,7 +609,7 @@ endtask
 // The closed path, then every slot open at once, which places every SIB and
 // segment, then the closed path again. The logic BIST slots stay closed in
 // a build without it.
-task automatic test_lbist_path();
+task automatic test_lbist_path(); /*verilator no_inline_task*/
   int slots[$];
   logic [31:0] word;
   logic slverr;
@@ -638,7 +638,7 @@ task automatic test_lbist_path();
 endtask
 
 // Without the logic BIST a WAIT_DONE that selects it never finds it done.
-task automatic lbist_wait_done_absent();
+task automatic lbist_wait_done_absent(); /*verilator no_inline_task*/
   int wait_command;
   int timeout;
   ist_prepare();
@@ -658,7 +658,7 @@ endtask
 // APB
 // LBIST_STATUS follows the status segment, and lbist_done is set at the end
 // of a run and after a refused start.
-task automatic lbist_irq_check(bit expected, string when);
+task automatic lbist_irq_check(bit expected, string when); /*verilator no_inline_task*/
   logic [31:0] word;
   logic slverr;
   apb_read(LB_IRQ_STATUS_ADDR, word, slverr);
@@ -672,7 +672,7 @@ task automatic lbist_irq_check(bit expected, string when);
   if (o_irq !== 1'b0) tb_error("o_irq high after the W1C");
 endtask
 
-task automatic lbist_apb_compare(string when);
+task automatic lbist_apb_compare(string when); /*verilator no_inline_task*/
   lbist_state_t state;
   lbist_apb_status(state);
   lbist_read_status();
@@ -683,7 +683,7 @@ task automatic lbist_apb_compare(string when);
   end
 endtask
 
-task automatic test_lbist_apb();
+task automatic test_lbist_apb(); /*verilator no_inline_task*/
   logic [31:0] word;
   logic slverr;
   lbist_state_t state;
@@ -729,7 +729,7 @@ endtask
 
 // NETLIST
 // A short run of every core that needs the ports only.
-task automatic test_lbist_gate();
+task automatic test_lbist_gate(); /*verilator no_inline_task*/
   lbist_prepare();
   for (int n = 0; n < NUM_NODES; n++) lbist_core_setup(n, 3, 5, $urandom_range(2, 1), 1);
   lbist_use(nonzero_seed(), 3, 2, 10, '1);
@@ -737,7 +737,7 @@ task automatic test_lbist_gate();
 endtask
 
 // DISPATCH
-task automatic run_lbist_test(input string name, output bit found);
+task automatic run_lbist_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "lbist_signatures": test_lbist_signatures();

@@ -1,27 +1,27 @@
 // Memory-path tests, checked against the March simulator.
 
 // SLOTS
-function automatic int ctrl_config_slot(int c);
+function automatic int ctrl_config_slot(int c); /*verilator no_inline_task*/
   return 17 + 20 * c;
 endfunction
 
-function automatic int ctrl_status_slot(int c);
+function automatic int ctrl_status_slot(int c); /*verilator no_inline_task*/
   return 18 + 20 * c;
 endfunction
 
-function automatic int fifo_config_slot(int c);
+function automatic int fifo_config_slot(int c); /*verilator no_inline_task*/
   return 19 + 20 * c;
 endfunction
 
-function automatic int fifo_status_slot(int c);
+function automatic int fifo_status_slot(int c); /*verilator no_inline_task*/
   return 20 + 20 * c;
 endfunction
 
-function automatic int collar_config_slot(int m);
+function automatic int collar_config_slot(int m); /*verilator no_inline_task*/
   return 21 + 20 * (m / SLOTS_PER_CONTROLLER) + 2 * (m % SLOTS_PER_CONTROLLER);
 endfunction
 
-function automatic int collar_status_slot(int m);
+function automatic int collar_status_slot(int m); /*verilator no_inline_task*/
   return collar_config_slot(m) + 1;
 endfunction
 
@@ -53,35 +53,35 @@ initial begin : mem_net_server
   end
 end
 
-task automatic mem_net_call(input int op);
+task automatic mem_net_call(input int op); /*verilator no_inline_task*/
   net_call_op = op;
   net_call_pending = 1'b1;
   wait (!net_call_pending);
 endtask
 
-task automatic mem_open(input int slots[$]);
+task automatic mem_open(input int slots[$]); /*verilator no_inline_task*/
   net_call_slots = slots;
   mem_net_call(NET_CALL_OPEN);
 endtask
 
 task automatic mem_seg_rw(input int slot, input logic [1023:0] wvalue,
-                          output logic [1023:0] rvalue);
+                          output logic [1023:0] rvalue); /*verilator no_inline_task*/
   net_call_slot   = slot;
   net_call_wvalue = wvalue;
   mem_net_call(NET_CALL_RW);
   rvalue = net_call_rvalue;
 endtask
 
-task automatic mem_seg_read(input int slot, output logic [1023:0] value);
+task automatic mem_seg_read(input int slot, output logic [1023:0] value); /*verilator no_inline_task*/
   mem_seg_rw(slot, seg_is_config(slot) ? net_config[slot] : '0, value);
 endtask
 
-task automatic mem_seg_write(input int slot, input logic [1023:0] value);
+task automatic mem_seg_write(input int slot, input logic [1023:0] value); /*verilator no_inline_task*/
   logic [1023:0] rvalue;
   mem_seg_rw(slot, value, rvalue);
 endtask
 
-task automatic mem_rw_all(input seg_array_t wvalues, output seg_array_t rvalues);
+task automatic mem_rw_all(input seg_array_t wvalues, output seg_array_t rvalues); /*verilator no_inline_task*/
   net_call_wvalues = wvalues;
   mem_net_call(NET_CALL_RW_ALL);
   rvalues = net_call_rvalues;
@@ -97,23 +97,23 @@ localparam int FIFO_HEAD_VALID = 1;
 localparam int COLLAR_FAIL = 0;
 localparam int COLLAR_READY = 1;
 
-function automatic logic [7:0] ctrl_fail(logic [1023:0] status);
+function automatic logic [7:0] ctrl_fail(logic [1023:0] status); /*verilator no_inline_task*/
   return status[10:3];
 endfunction
 
-function automatic int ctrl_group(logic [1023:0] status);
+function automatic int ctrl_group(logic [1023:0] status); /*verilator no_inline_task*/
   return int'(status[13:11]);
 endfunction
 
-function automatic int fifo_count(logic [1023:0] status);
+function automatic int fifo_count(logic [1023:0] status); /*verilator no_inline_task*/
   return int'(status[5:2]);
 endfunction
 
-function automatic logic [26:0] fifo_head(logic [1023:0] status);
+function automatic logic [26:0] fifo_head(logic [1023:0] status); /*verilator no_inline_task*/
   return status[32:6];
 endfunction
 
-function automatic string record_text(logic [26:0] record);
+function automatic string record_text(logic [26:0] record); /*verilator no_inline_task*/
   return $sformatf(
       "{slot %0d row %0d first %0d last %0d more %0d}",
       record[26:24],
@@ -130,7 +130,7 @@ localparam int OP_W0 = 1;
 localparam int OP_R1 = 2;
 localparam int OP_W1 = 3;
 
-function automatic int element_value(bit down, int ops[$]);
+function automatic int element_value(bit down, int ops[$]); /*verilator no_inline_task*/
   int value = int'(down) | (ops.size() << 1);
   foreach (ops[k]) value |= ops[k] << (2 * k + 4);
   return value;
@@ -153,7 +153,7 @@ logic [1023:0] run_status[CONTROLLERS];
 longint group_span[CONTROLLERS][8];
 int fifo_depth_seen[CONTROLLERS];
 
-task automatic mem_wait_ready(input int limit = 5000);
+task automatic mem_wait_ready(input int limit = 5000); /*verilator no_inline_task*/
   int waited = 0;
   while (o_mem_ready !== '1 && waited < limit) begin
     @(negedge clk);
@@ -165,7 +165,7 @@ task automatic mem_wait_ready(input int limit = 5000);
 endtask
 
 // Empties every memory, resets the plan to March C- and the simulator to match
-task automatic do_init();
+task automatic do_init(); /*verilator no_inline_task*/
   march_reset();
   for (int m = 0; m < MEMORIES; m++) begin
     if (march_set_memory(m, spec_row_bits(m), mem_col_bits(m), mem_width(m)) != 0) begin
@@ -191,7 +191,7 @@ task automatic do_init();
 endtask
 
 // CONFIGURATION
-function automatic logic [1023:0] ctrl_config_value(int c);
+function automatic logic [1023:0] ctrl_config_value(int c); /*verilator no_inline_task*/
   logic [1023:0] value = '0;
   for (int e = 0; e < 16; e++) value[16*e+:16] = 16'(plan_element[c][e]);
   value[259:256] = 4'(plan_last[c]);
@@ -201,7 +201,7 @@ function automatic logic [1023:0] ctrl_config_value(int c);
   return value;
 endfunction
 
-function automatic logic [1023:0] collar_config_value(int m);
+function automatic logic [1023:0] collar_config_value(int m); /*verilator no_inline_task*/
   logic [1023:0] value = '0;
   value[0]   = plan_enable[m];
   value[3:1] = 3'(plan_group[m]);
@@ -210,7 +210,7 @@ function automatic logic [1023:0] collar_config_value(int m);
 endfunction
 
 // Writes the controller, its FIFO (log only) and its eight collars in one scan
-task automatic do_configure(input int c);
+task automatic do_configure(input int c); /*verilator no_inline_task*/
   int slots[$];
   seg_array_t wvalues;
   seg_array_t rvalues;
@@ -245,7 +245,7 @@ endtask
 
 // REPAIR CHAIN
 function automatic logic [1023:0] chain_with_repair(
-    logic [1023:0] chain, int m, int row_en, int row0, int row1, int io_en, int io0, int io1);
+    logic [1023:0] chain, int m, int row_en, int row0, int row1, int io_en, int io0, int io1); /*verilator no_inline_task*/
   int offset = spec_shadow_offset(m);
   int rows = spec_row_bits(m);
   int ios = spec_io_bits(m);
@@ -263,7 +263,7 @@ function automatic logic [1023:0] chain_with_repair(
 endfunction
 
 // Writes the chain, checks the repair ports and gives the simulator the same repairs
-task automatic do_set_chain(input logic [1023:0] chain);
+task automatic do_set_chain(input logic [1023:0] chain); /*verilator no_inline_task*/
   int slots[$];
   chain &= seg_mask(CHAIN_SLOT);
   slots.push_back(CHAIN_SLOT);
@@ -295,7 +295,7 @@ endtask
 
 // RUN
 // Predicts the run, clears the logs and starts the controller
-task automatic do_start(input int c);
+task automatic do_start(input int c); /*verilator no_inline_task*/
   int slots[$];
   logic [1023:0] status;
   if (march_run(c) < 0) tb_error($sformatf("March simulator refused controller %0d's run", c));
@@ -313,7 +313,7 @@ task automatic do_start(input int c);
   if (status[CTRL_BUSY] !== 1'b0) tb_error($sformatf("controller %0d busy before its start", c));
 endtask
 
-function automatic void take_record(int c, logic [1023:0] status);
+function automatic void take_record(int c, logic [1023:0] status); /*verilator no_inline_task*/
   logic [26:0] record = fifo_head(status);
   int count = fifo_count(status);
   got_records[SLOTS_PER_CONTROLLER*c+int'(record[26:24])].push_back(int'(record));
@@ -326,7 +326,7 @@ endfunction
 // Pops records through the FIFO status segment until the run has ended and the
 // FIFO is empty. With peek set, each pop is preceded by a read without pop, and
 // the two must show the same head.
-task automatic do_drain(input int c, input bit peek);
+task automatic do_drain(input int c, input bit peek); /*verilator no_inline_task*/
   logic [1023:0] status;
   logic [1023:0] looked;
   forever begin
@@ -368,7 +368,7 @@ task automatic do_drain(input int c, input bit peek);
 endtask
 
 // CHECKS
-task automatic check_records(input int c);
+task automatic check_records(input int c); /*verilator no_inline_task*/
   for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
     int m = SLOTS_PER_CONTROLLER * c + j;
     int expected_count = march_record_count(m);
@@ -399,7 +399,7 @@ task automatic check_records(input int c);
   end
 endtask
 
-task automatic check_accesses(input int m);
+task automatic check_accesses(input int m); /*verilator no_inline_task*/
   int size;
   int expected_count = march_access_count(m);
   int errors;
@@ -447,7 +447,7 @@ endtask
 
 // Groups in increasing order, collars of a group in lock step, and the
 // March C- budget of 10 N + 64 cycles per group when budget is set
-task automatic check_groups(input int c, input bit budget);
+task automatic check_groups(input int c, input bit budget); /*verilator no_inline_task*/
   longint previous_last = -1;
   for (int g = 0; g < 8; g++) begin
     int depth = march_depth(c, g);
@@ -504,7 +504,7 @@ task automatic check_groups(input int c, input bit budget);
   end
 endtask
 
-task automatic check_status(input int c);
+task automatic check_status(input int c); /*verilator no_inline_task*/
   logic [1023:0] status = run_status[c];
   int last_group = 0;
   logic [7:0] fail = '0;
@@ -536,7 +536,7 @@ task automatic check_status(input int c);
   end
 endtask
 
-task automatic do_check(input int c, input bit budget);
+task automatic do_check(input int c, input bit budget); /*verilator no_inline_task*/
   check_records(c);
   for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) check_accesses(SLOTS_PER_CONTROLLER * c + j);
   check_groups(c, budget);
@@ -575,7 +575,7 @@ initial begin : mem_run_server
   end
 end
 
-task automatic mem_call(input int op, input int c = 0, input bit flag = 1'b0);
+task automatic mem_call(input int op, input int c = 0, input bit flag = 1'b0); /*verilator no_inline_task*/
   mem_call_op = op;
   mem_call_controller = c;
   mem_call_flag = flag;
@@ -583,39 +583,39 @@ task automatic mem_call(input int op, input int c = 0, input bit flag = 1'b0);
   wait (!mem_call_pending);
 endtask
 
-task automatic mem_init();
+task automatic mem_init(); /*verilator no_inline_task*/
   mem_call(MEM_CALL_INIT);
 endtask
 
-task automatic mem_configure(input int c);
+task automatic mem_configure(input int c); /*verilator no_inline_task*/
   mem_call(MEM_CALL_CONFIGURE, c);
 endtask
 
-task automatic mem_set_chain(input logic [1023:0] chain);
+task automatic mem_set_chain(input logic [1023:0] chain); /*verilator no_inline_task*/
   mem_call_chain = chain;
   mem_call(MEM_CALL_CHAIN);
 endtask
 
-task automatic mem_start(input int c);
+task automatic mem_start(input int c); /*verilator no_inline_task*/
   mem_call(MEM_CALL_START, c);
 endtask
 
-task automatic mem_drain(input int c, input bit peek = 1'b0);
+task automatic mem_drain(input int c, input bit peek = 1'b0); /*verilator no_inline_task*/
   mem_call(MEM_CALL_DRAIN, c, peek);
 endtask
 
-task automatic mem_check_run(input int c, input bit budget);
+task automatic mem_check_run(input int c, input bit budget); /*verilator no_inline_task*/
   mem_call(MEM_CALL_CHECK, c, budget);
 endtask
 
-task automatic mem_run(input int c, input bit budget, input bit peek = 1'b0);
+task automatic mem_run(input int c, input bit budget, input bit peek = 1'b0); /*verilator no_inline_task*/
   mem_start(c);
   mem_drain(c, peek);
   mem_check_run(c, budget);
 endtask
 
 // TESTS
-task automatic test_marchc_one();
+task automatic test_marchc_one(); /*verilator no_inline_task*/
   mem_init();
   plan_enable[0] = 1'b1;
   mem_configure(0);
@@ -623,7 +623,7 @@ task automatic test_marchc_one();
 endtask
 
 // Read data bits above each memory's width are driven high and must be ignored.
-task automatic test_marchc_eight();
+task automatic test_marchc_eight(); /*verilator no_inline_task*/
   mem_init();
   for (int m = 0; m < 8; m++) begin
     plan_enable[m] = 1'b1;
@@ -633,7 +633,7 @@ task automatic test_marchc_eight();
   mem_run(0, 1'b1);
 endtask
 
-task automatic test_marchc_groups();
+task automatic test_marchc_groups(); /*verilator no_inline_task*/
   mem_init();
   for (int m = 0; m < 8; m++) begin
     plan_enable[m] = 1'b1;
@@ -649,7 +649,7 @@ task automatic test_marchc_groups();
   mem_run(2, 1'b1);
 endtask
 
-task automatic test_fault_types();
+task automatic test_fault_types(); /*verilator no_inline_task*/
   logic [1023:0] chain = '0;
   mem_init();
   for (int m = 0; m < 8; m++) plan_enable[m] = 1'b1;
@@ -690,7 +690,7 @@ task automatic test_fault_types();
 endtask
 
 // Random algorithm whose reads expect what the last write left
-task automatic test_programmed();
+task automatic test_programmed(); /*verilator no_inline_task*/
   mem_init();
   foreach (plan_enable[m]) plan_enable[m] = 1'b0;
   plan_enable[0] = 1'b1;
@@ -732,7 +732,7 @@ endtask
 // Two collars fail in the same cycles while the FIFO is full, one of them with
 // a stuck I/O, and the last element reads back to back after a direction change.
 // A run without faults gives the gaps that are not pauses.
-task automatic test_hold(input int latency);
+task automatic test_hold(input int latency); /*verilator no_inline_task*/
   int base = latency == 2 ? 12 : 8;
   int pauses;
   int spanning;
@@ -765,7 +765,7 @@ task automatic test_hold(input int latency);
   if (spanning == 0) tb_error("no pause spans a change of address direction");
 endtask
 
-task automatic test_faillog_drain();
+task automatic test_faillog_drain(); /*verilator no_inline_task*/
   mem_init();
   for (int m = 16; m < 24; m++) begin
     plan_enable[m] = 1'b1;
@@ -783,7 +783,7 @@ endtask
 
 // Polls the controller and collar status through a March in eight groups and
 // compares its records, accesses and cycles with an identical quiet run.
-task automatic test_status_poll();
+task automatic test_status_poll(); /*verilator no_inline_task*/
   int slots[$];
   longint quiet_span[8];
   seg_array_t wvalues;
@@ -857,7 +857,7 @@ task automatic test_status_poll();
   end
 endtask
 
-task automatic test_chain();
+task automatic test_chain(); /*verilator no_inline_task*/
   logic [1023:0] chain = '0;
   logic [1023:0] readback;
   int slots[$];
@@ -910,7 +910,7 @@ task automatic test_chain();
   end
 endtask
 
-task automatic test_chain_lock();
+task automatic test_chain_lock(); /*verilator no_inline_task*/
   int slots[$];
   logic [1023:0] status;
   int size;
@@ -962,7 +962,7 @@ task automatic test_chain_lock();
   mem_run(0, 1'b0);
 endtask
 
-task automatic test_system_port();
+task automatic test_system_port(); /*verilator no_inline_task*/
   bit accepted;
   logic [63:0] data;
   logic [63:0] expected;
@@ -1010,7 +1010,7 @@ task automatic test_system_port();
   mem_check_run(0, 1'b0);
 endtask
 
-task automatic test_reset_midmarch();
+task automatic test_reset_midmarch(); /*verilator no_inline_task*/
   int slots[$];
   logic [1023:0] status;
   int size;
@@ -1045,7 +1045,7 @@ task automatic test_reset_midmarch();
   mem_run(0, 1'b1);
 endtask
 
-task automatic test_default_table();
+task automatic test_default_table(); /*verilator no_inline_task*/
   mem_init();
   plan_enable[0] = 1'b1;
   mem_configure(0);
@@ -1056,7 +1056,7 @@ endtask
 // March C- on the same collars. The reset point is a count of the watched
 // memory's accesses, inside an r1 element of March C- with the solid
 // background (element 2 from 3 N, element 4 from 7 N).
-task automatic reset_lat2_point(input int c, input int watched, input int accesses);
+task automatic reset_lat2_point(input int c, input int watched, input int accesses); /*verilator no_inline_task*/
   int first = c == 0 ? 4 : 12;
   int size;
   int waited;
@@ -1094,7 +1094,7 @@ endtask
 
 // Reset values of controller c and its latency-2 collars, then a fault-free
 // March C- on the same collars
-task automatic reset_lat2_after(input int c);
+task automatic reset_lat2_after(input int c); /*verilator no_inline_task*/
   int first = c == 0 ? 4 : 12;
   int slots[$];
   int size;
@@ -1161,7 +1161,7 @@ task automatic reset_lat2_after(input int c);
   mem_open(slots);
 endtask
 
-task automatic test_reset_lat2();
+task automatic test_reset_lat2(); /*verilator no_inline_task*/
   // memories 12 to 15 have 32 words, memories 6 and 7 have 128
   reset_lat2_point(1, 12, 3 * 32 + 2 * 5 + 1);
   reset_lat2_point(0, 6, 3 * 128 + 2 * 70 + 2);
@@ -1175,7 +1175,7 @@ endtask
 // watched memory. Cells stuck at 0 fail only r1 reads, and the faults give
 // fewer than FIFO_DEPTH records up to the reset, so the run does not pause.
 task automatic reset_lat2_inflight(input int c, input int watched, input int element,
-                                   input int index, input int early[$], input int late[$]);
+                                   input int index, input int early[$], input int late[$]); /*verilator no_inline_task*/
   int first = c == 0 ? 4 : 12;
   int depth;
   int accesses;
@@ -1216,14 +1216,14 @@ task automatic reset_lat2_inflight(input int c, input int watched, input int ele
 endtask
 
 // Cell of I/O 0 at index i of a fast-column group, stuck at value
-task automatic stuck_cell_at(input int m, input int i, input int value);
+task automatic stuck_cell_at(input int m, input int i, input int value); /*verilator no_inline_task*/
   int column = i % (1 << mem_col_bits(m));
   mem_fault(m, FAULT_STUCK, i >> mem_col_bits(m), column, value);
 endtask
 
 // A system reset while the run is paused on a full FIFO, with an I/O of every
 // latency-2 collar stuck at 1 so that every r0 read fails
-task automatic reset_lat2_full(input int c);
+task automatic reset_lat2_full(input int c); /*verilator no_inline_task*/
   int first = c == 0 ? 4 : 12;
   int watched = c == 0 ? 6 : 12;
   int size;
@@ -1268,7 +1268,7 @@ task automatic reset_lat2_full(input int c);
   reset_lat2_after(c);
 endtask
 
-task automatic test_reset_lat2_faults();
+task automatic test_reset_lat2_faults(); /*verilator no_inline_task*/
   reset_lat2_inflight(0, 6, 2, 20, '{4, 6}, '{4, 5, 6, 7});
   reset_lat2_inflight(1, 12, 4, 10, '{13}, '{12, 14});
   reset_lat2_full(1);
@@ -1278,7 +1278,7 @@ endtask
 // LATENCY 2 ACROSS CONTROLLERS
 // Row and column of address index i in controller c's group g, as the
 // controller counts it (before the XOR mask)
-function automatic int march_row_of(int c, int g, int i);
+function automatic int march_row_of(int c, int g, int i); /*verilator no_inline_task*/
   int row_bits = 0;
   for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
     int m = SLOTS_PER_CONTROLLER * c + j;
@@ -1289,7 +1289,7 @@ function automatic int march_row_of(int c, int g, int i);
   return i >> mem_col_bits(SLOTS_PER_CONTROLLER * c);
 endfunction
 
-function automatic int march_column_of(int c, int g, int i);
+function automatic int march_column_of(int c, int g, int i); /*verilator no_inline_task*/
   int row_bits = 0;
   for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
     int m = SLOTS_PER_CONTROLLER * c + j;
@@ -1301,7 +1301,7 @@ function automatic int march_column_of(int c, int g, int i);
 endfunction
 
 // Background bit of a cell, which r0 expects
-function automatic int background_bit(int c, int row, int physical_column);
+function automatic int background_bit(int c, int row, int physical_column); /*verilator no_inline_task*/
   case (plan_background[c])
     1: return (row + physical_column) % 2;
     2: return row % 2;
@@ -1311,7 +1311,7 @@ function automatic int background_bit(int c, int row, int physical_column);
 endfunction
 
 // A stuck cell of I/O io at address index i that fails every r0 read
-task automatic stuck_for_r0(input int m, input int i, input int io);
+task automatic stuck_for_r0(input int m, input int i, input int io); /*verilator no_inline_task*/
   int c = m / SLOTS_PER_CONTROLLER;
   int row = march_row_of(c, plan_group[m], i);
   int column = io * (1 << mem_col_bits(m)) + march_column_of(c, plan_group[m], i);
@@ -1324,7 +1324,7 @@ endtask
 // 5 up to element 6 down, so the FIFO is full around that change. A
 // latency-1 collar of the same group fails one index later, which brings its
 // record in the same cycle as theirs.
-task automatic test_hold_lat2_all();
+task automatic test_hold_lat2_all(); /*verilator no_inline_task*/
   int watched[2] = '{6, 12};
   longint quiet_gap[2][$];
   int pauses;
@@ -1413,7 +1413,7 @@ task automatic test_hold_lat2_all();
 endtask
 
 // DISPATCH
-task automatic run_mem_test(input string name, output bit found);
+task automatic run_mem_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "mem_marchc_one": test_marchc_one();

@@ -1,24 +1,24 @@
 // Packet-network tests.
 
 // COMMON SETUP
-task automatic net_geometry(int words, int mask_words, int slices);
+task automatic net_geometry(int words, int mask_words, int slices); /*verilator no_inline_task*/
   geo_words = words;
   geo_mask_words = mask_words;
   geo_slices = slices;
 endtask
 
-function automatic void net_deselect_all();
+function automatic void net_deselect_all(); /*verilator no_inline_task*/
   foreach (node_cfg[n]) node_cfg[n].enable = 1'b0;
 endfunction
 
 task automatic net_node(int n, bit compare, int channels, int offset, int mask_offset, int shifts,
-                        int window);
+                        int window); /*verilator no_inline_task*/
   node_cfg[n] = '{1'b1, compare, channels, offset, mask_offset, shifts, window};
 endtask
 
 // Puts the listed nodes at random, non-overlapping places in the slices.
 // The geometry is chosen to fit, with some padding.
-task automatic net_random_layout(int nodes[$], int max_channels, int compare_off_percent);
+task automatic net_random_layout(int nodes[$], int max_channels, int compare_off_percent); /*verilator no_inline_task*/
   int channels[NUM_NODES];
   int order[$];
   int data_bits;
@@ -74,7 +74,7 @@ task automatic net_random_layout(int nodes[$], int max_channels, int compare_off
 endtask
 
 // Random chains of up to max_length bits and a quick clock controller
-task automatic net_random_cores(int max_length);
+task automatic net_random_cores(int max_length); /*verilator no_inline_task*/
   int lengths[CHANNELS];
   for (int n = 0; n < NUM_NODES; n++) begin
     foreach (lengths[ch]) lengths[ch] = $urandom_range(max_length, 1);
@@ -82,7 +82,7 @@ task automatic net_random_cores(int max_length);
   end
 endtask
 
-function automatic void net_print_layout();
+function automatic void net_print_layout(); /*verilator no_inline_task*/
   $display("geometry W %0d Wm %0d P %0d", geo_words, geo_mask_words, geo_slices);
   for (int n = 0; n < NUM_NODES; n++) begin
     if (node_cfg[n].enable) begin
@@ -95,7 +95,7 @@ endfunction
 
 // Random sets on the listed nodes, with the layout changed between sets
 task automatic net_random_sets(int nodes[$], int sets, int max_channels, int compare_off_percent,
-                               int gap_percent);
+                               int gap_percent); /*verilator no_inline_task*/
   for (int set = 0; set < sets; set++) begin
     net_random_layout(nodes, max_channels, compare_off_percent);
     net_print_layout();
@@ -120,14 +120,14 @@ task automatic net_random_sets(int nodes[$], int sets, int max_channels, int com
 endtask
 
 // TESTS
-task automatic test_net_one_node();
+task automatic test_net_one_node(); /*verilator no_inline_task*/
   int nodes[$];
   net_random_cores(40);
   nodes = '{$urandom_range(NUM_NODES - 1)};
   net_random_sets(nodes, 3, CHANNELS, 0, 15);
 endtask
 
-task automatic test_net_six_nodes();
+task automatic test_net_six_nodes(); /*verilator no_inline_task*/
   int nodes[$];
   int all  [$];
   net_random_cores(24);
@@ -137,7 +137,7 @@ task automatic test_net_six_nodes();
   net_random_sets(nodes, 2, 10, 0, 10);
 endtask
 
-task automatic test_net_eight_nodes();
+task automatic test_net_eight_nodes(); /*verilator no_inline_task*/
   int nodes[$];
   net_random_cores(24);
   for (int n = 0; n < NUM_NODES; n++) nodes.push_back(n);
@@ -146,7 +146,7 @@ endtask
 
 // Fields that end in the last word of the slice, with the offsets moved
 // between pattern sets while the nodes are idle.
-task automatic test_net_last_word_field();
+task automatic test_net_last_word_field(); /*verilator no_inline_task*/
   localparam int SETS = 6;
   int words[SETS] = '{3, 3, 1, 5, 5, 2};
   int channels[SETS] = '{11, 8, 8, 16, 13, 9};
@@ -175,7 +175,7 @@ endtask
 
 // Masks changed per pattern, errors by expected bits and injected into the
 // captures, sticky fail, and the fail count driven into saturation.
-task automatic test_net_compare_masks();
+task automatic test_net_compare_masks(); /*verilator no_inline_task*/
   localparam int PATTERNS = 6;
   localparam int NODE = 3;
   localparam int C = 6;
@@ -281,7 +281,7 @@ task automatic test_net_compare_masks();
 endtask
 
 // Responses written into the returned stream
-task automatic test_net_compare_off();
+task automatic test_net_compare_off(); /*verilator no_inline_task*/
   int lengths[CHANNELS];
   // W = 1, one shift every cycle
   foreach (lengths[ch]) lengths[ch] = $urandom_range(20, 1);
@@ -340,13 +340,13 @@ localparam int GAP_NONE = -1;
 localparam int GAP_RANDOM = -2;
 localparam int NODE_STATUS_SPLIT_LSB = 24;  // NODE_STATUS bits 31:24
 
-function automatic int split_field_words(split_case_t layout);
+function automatic int split_field_words(split_case_t layout); /*verilator no_inline_task*/
   return (layout.offset + 2 * layout.channels - 1) / 16 - layout.offset / 16 + 1;
 endfunction
 
 // The field word whose arrival after the one before it decides split, or -1
 // when the expected positions lie in one word
-function automatic int split_word(split_case_t layout);
+function automatic int split_word(split_case_t layout); /*verilator no_inline_task*/
   int first = (layout.offset + layout.channels) / 16 - layout.offset / 16;
   int last = (layout.offset + 2 * layout.channels - 1) / 16 - layout.offset / 16;
   return last != first ? last : -1;
@@ -356,7 +356,7 @@ endfunction
 // GAP_RANDOM each slice takes its own place. Only the first gapped slices of
 // each pattern get gaps. Returns whether a shifted slice had its expected
 // positions split.
-function automatic bit split_spread(split_case_t layout, int gap_at, int gapped);
+function automatic bit split_spread(split_case_t layout, int gap_at, int gapped); /*verilator no_inline_task*/
   int field_words = split_field_words(layout);
   int base = layout.offset / 16;
   int first_shift = layout.shifts >= layout.slices ? 0 : layout.slices - layout.shifts;
@@ -395,7 +395,7 @@ endfunction
 
 // Reads split through the status segments of the enabled nodes and through
 // NODE_STATUS, and compares both with one expected bit per node.
-task automatic split_check(logic [NUM_NODES-1:0] expected, string step);
+task automatic split_check(logic [NUM_NODES-1:0] expected, string step); /*verilator no_inline_task*/
   logic [STATUS_BITS-1:0] status[NUM_NODES];
   logic [31:0] word;
   node_read_status(status);
@@ -427,7 +427,7 @@ endtask
 
 // One pattern set per gap place on one layout, each after a configuration
 // write, which must clear the split of the set before.
-task automatic split_layout(split_case_t layout, int gapped = 65536);
+task automatic split_layout(split_case_t layout, int gapped = 65536); /*verilator no_inline_task*/
   bit compare_off = !layout.compare || !COMPARE_EN;
   int field_words = split_field_words(layout);
   bit split;
@@ -474,7 +474,7 @@ endtask
 // Two compare-off nodes in one slice, the first with its expected positions
 // across words 1 and 2, the second with them in word 3. A gap before each word
 // of the slice in turn splits only the first node's.
-task automatic split_two_nodes();
+task automatic split_two_nodes(); /*verilator no_inline_task*/
   localparam int OTHER_NODE = 2;
   split_case_t layout = '{words: 4, slices: 6, channels: 12, offset: 10, shifts: 6, compare: 1'b0};
   logic [NUM_NODES-1:0] expected;
@@ -516,7 +516,7 @@ endtask
 
 // Compare-off fields with gaps at every field word in turn, at none and at
 // random places, against the model's returned stream and the split bit
-task automatic test_net_compare_split();
+task automatic test_net_compare_split(); /*verilator no_inline_task*/
   // expected positions across two words, the field over three
   split_layout('{words: 3, slices: 6, channels: 12, offset: 10, shifts: 6, compare: 1'b0});
   // two field words, both holding expected positions
@@ -538,7 +538,7 @@ endtask
 
 // The six-core stream of the response limit. Node 0 acknowledges after the
 // given delay, the others at their own limits.
-task automatic net_six_core_stream(int delay, int patterns, int slices, int gap_percent);
+task automatic net_six_core_stream(int delay, int patterns, int slices, int gap_percent); /*verilator no_inline_task*/
   int lengths[CHANNELS];
   net_deselect_all();
   net_geometry(12, 6, slices);
@@ -561,7 +561,7 @@ task automatic net_six_core_stream(int delay, int patterns, int slices, int gap_
   stream_fill_expected();
 endtask
 
-task automatic test_net_capture_limit();
+task automatic test_net_capture_limit(); /*verilator no_inline_task*/
   localparam int PATTERNS = 5;
   localparam int P = 12;
   logic [STATUS_BITS-1:0] status;
@@ -585,7 +585,7 @@ task automatic test_net_capture_limit();
   end
 endtask
 
-task automatic test_net_capture_late();
+task automatic test_net_capture_late(); /*verilator no_inline_task*/
   localparam int PATTERNS = 5;
   localparam int P = 12;
   logic [STATUS_BITS-1:0] status;
@@ -640,7 +640,7 @@ task automatic test_net_capture_late();
 endtask
 
 // A bad control word stops the selected nodes until they are written again.
-task automatic test_net_framing();
+task automatic test_net_framing(); /*verilator no_inline_task*/
   logic [BUS_WIDTH-1:0] bad[4] = '{16'hA5CA, 16'hA5D2, 16'hA5C1, 16'hA5C0};
   logic [STATUS_BITS-1:0] status;
   int nodes[$];
@@ -679,7 +679,7 @@ task automatic test_net_framing();
 endtask
 
 // Reported latency against the measured one for several selections
-task automatic test_net_bypass_latency();
+task automatic test_net_bypass_latency(); /*verilator no_inline_task*/
   logic [SEG_MAX_BITS-1:0] value;
   logic [7:0] selections[$] = '{8'h00, 8'hFF, 8'h01, 8'h80, 8'hA5, 8'h3C};
   int measured;
@@ -721,7 +721,7 @@ task automatic test_net_bypass_latency();
 endtask
 
 // Every field of every node written and read back
-task automatic test_net_node_fields();
+task automatic test_net_node_fields(); /*verilator no_inline_task*/
   logic [SEG_MAX_BITS-1:0] value;
   logic [SEG_MAX_BITS-1:0] written[NUM_NODES];
   logic [STATUS_BITS-1:0] status[NUM_NODES];
@@ -805,7 +805,7 @@ task automatic test_net_node_fields();
 endtask
 
 // Six cores at 16 channels: efficiency and overhead from the returned stream
-task automatic test_net_efficiency();
+task automatic test_net_efficiency(); /*verilator no_inline_task*/
   localparam int PATTERNS = 8;
   localparam int P = 12;
   int  total;
@@ -841,7 +841,7 @@ task automatic test_net_efficiency();
 endtask
 
 // Status read through the TAP while the stream runs
-task automatic test_net_status_poll();
+task automatic test_net_status_poll(); /*verilator no_inline_task*/
   int nodes[$] = '{0, 2, 5};
   logic [STATUS_BITS-1:0] status[NUM_NODES];
   longint poll_start;
@@ -896,7 +896,7 @@ endtask
 // a TAP access in the first cycle after it. The nodes keep their place in the
 // set, and finish it when the rest of the stream comes with the pins enabled
 // again.
-task automatic test_net_trst_midscan();
+task automatic test_net_trst_midscan(); /*verilator no_inline_task*/
   int nodes[$] = '{3, 4};
   int cut;
   int slice;
@@ -955,7 +955,7 @@ task automatic test_net_trst_midscan();
 endtask
 
 // i_rst_n in the middle of a pattern
-task automatic test_net_reset_midpattern();
+task automatic test_net_reset_midpattern(); /*verilator no_inline_task*/
   int nodes[$] = '{0, 7, 2};
   int cut;
   logic [4095:0] dout;
@@ -1030,7 +1030,7 @@ end
 
 // A bus word that is never START. Control words other than START come at the
 // given chance, and all other words avoid the sync field.
-function automatic logic [BUS_WIDTH-1:0] idle_word(int control_percent);
+function automatic logic [BUS_WIDTH-1:0] idle_word(int control_percent); /*verilator no_inline_task*/
   logic [BUS_WIDTH-1:0] word;
   if ($urandom_range(99) < control_percent) begin
     do word = {CONTROL_SYNC, 4'($urandom())}; while (word[1:0] == OP_START);
@@ -1044,7 +1044,7 @@ endfunction
 // segment in the path counts as written with its own value, and no bit of it
 // moves on the way. A shifting scan would move other bits through the enable
 // bit and change the bus latency while it shifts.
-task automatic net_update_in_place();
+task automatic net_update_in_place(); /*verilator no_inline_task*/
   logic tdo;
   if (tap_ir_model != IR_SETUP) tap_ir(IR_SETUP);
   if (tap_state == TAP_RESET_STATE) tap_clock(1'b0, 1'b0, 1'b0, tdo);
@@ -1060,7 +1060,7 @@ endtask
 // One back-to-back run of words that are never START, with node configuration
 // writes through the TAP while the words flow. The returned stream must be
 // the sent one at the reported latency.
-task automatic idle_passthrough_run(int written[$], int words, int control_percent, int writes);
+task automatic idle_passthrough_run(int written[$], int words, int control_percent, int writes); /*verilator no_inline_task*/
   logic [SEG_MAX_BITS-1:0] value;
   int latency;
   int returned;
@@ -1121,7 +1121,7 @@ task automatic idle_passthrough_run(int written[$], int words, int control_perce
 endtask
 
 // Status of every enabled node is zero after the run.
-task automatic idle_check_status();
+task automatic idle_check_status(); /*verilator no_inline_task*/
   logic [STATUS_BITS-1:0] status[NUM_NODES];
   int slots[$];
   int enabled[$];
@@ -1145,7 +1145,7 @@ endtask
 
 // Idle compare-off nodes with their fields on data, a long run of words that
 // are never START, and configuration writes of node 0 while the words flow
-task automatic test_net_idle_passthrough();
+task automatic test_net_idle_passthrough(); /*verilator no_inline_task*/
   net_random_cores(20);
 
   // node 0 alone in the path, random data only
@@ -1228,7 +1228,7 @@ task automatic test_net_idle_passthrough();
   end
 endtask
 
-task automatic run_net_test(input string name, output bit found);
+task automatic run_net_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "net_node_fields": test_net_node_fields();

@@ -6,7 +6,7 @@ localparam int SCHED_TOTAL_LSB = 1;
 localparam int SCHED_RUNNING_LSB = 14;
 
 // First and last macro access of each group of a controller, from the memory models' logs.
-task automatic sched_group_spans(input int c, output longint first[8], output longint last[8]);
+task automatic sched_group_spans(input int c, output longint first[8], output longint last[8]); /*verilator no_inline_task*/
   for (int g = 0; g < 8; g++) begin
     first[g] = -1;
     last[g]  = -1;
@@ -30,7 +30,7 @@ task automatic sched_group_spans(input int c, output longint first[8], output lo
 endtask
 
 // Starts controllers 1 and 2 with one Update-DR, so that their first requests meet.
-task automatic sched_start_both();
+task automatic sched_start_both(); /*verilator no_inline_task*/
   int slots[$];
   seg_array_t wvalues;
   seg_array_t rvalues;
@@ -58,7 +58,7 @@ endtask
 // may be under test in one cycle, and every result must still equal the model's. The groups
 // take turns in the order of their requests, each starting four cycles after the last access
 // of the one before.
-task automatic test_sched_bringup();
+task automatic test_sched_bringup(); /*verilator no_inline_task*/
   logic [1023:0] config_value = '0;
   logic [1023:0] status;
   longint first[3][8];
@@ -109,7 +109,7 @@ task automatic test_sched_bringup();
 endtask
 
 // DISPATCH
-task automatic run_sched_bringup_test(input string name, output bit found);
+task automatic run_sched_bringup_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "sched_bringup": test_sched_bringup();

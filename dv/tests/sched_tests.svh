@@ -1,7 +1,7 @@
 // Power-budgeted scheduler tests.
 
 // COMMON SETUP
-task automatic sched_prepare();
+task automatic sched_prepare(); /*verilator no_inline_task*/
   lbist_prepare();
   lb_by_tap = 1'b0;
   lb_wait_limit = 20_000;
@@ -22,7 +22,7 @@ logic [3:0] sc_started;
 bit sc_lbist_accept = 1'b1;
 longint sc_update_edge;
 
-task automatic sched_do_start();
+task automatic sched_do_start(); /*verilator no_inline_task*/
   int slots[$];
   seg_array_t wvalues;
   seg_array_t rvalues;
@@ -78,7 +78,7 @@ endtask
 // Empties a fail log over APB until the controller is idle and the log
 // empty, reading SCHED_STATUS between the pops. The final controller status
 // comes from its status segment.
-task automatic sched_drain(int c);
+task automatic sched_drain(int c); /*verilator no_inline_task*/
   logic [31:0] word;
   logic [31:0] status;
   logic [26:0] record;
@@ -109,7 +109,7 @@ endtask
 
 // Drains every started controller, checks its run against the March
 // simulator, then the logic BIST run against its model.
-task automatic sched_do_finish(bit march_budget);
+task automatic sched_do_finish(bit march_budget); /*verilator no_inline_task*/
   for (int c = 0; c < CONTROLLERS; c++) begin
     if (!sc_started[c]) continue;
     sched_drain(c);
@@ -138,20 +138,20 @@ initial begin : sched_run_server
   end
 end
 
-task automatic sched_run_call(sched_run_op_t op, bit flag = 1'b0);
+task automatic sched_run_call(sched_run_op_t op, bit flag = 1'b0); /*verilator no_inline_task*/
   sr_op = op;
   sr_flag = flag;
   sr_pending = 1'b1;
   wait (!sr_pending);
 endtask
 
-task automatic sched_start(logic [3:0] started, bit lbist_accept = 1'b1);
+task automatic sched_start(logic [3:0] started, bit lbist_accept = 1'b1); /*verilator no_inline_task*/
   sc_started = started;
   sc_lbist_accept = lbist_accept;
   sched_run_call(SC_RUN_START);
 endtask
 
-task automatic sched_finish(bit march_budget = 1'b1);
+task automatic sched_finish(bit march_budget = 1'b1); /*verilator no_inline_task*/
   sched_run_call(SC_RUN_FINISH, march_budget);
   sm_on = 1'b0;
 endtask
@@ -160,7 +160,7 @@ endtask
 // as the logic BIST tests allow.
 longint sc_update_delay = -1;
 
-function automatic void sched_check_update(string label, longint update);
+function automatic void sched_check_update(string label, longint update); /*verilator no_inline_task*/
   longint delay;
   delay = update - sc_update_edge;
   if (sc_update_delay < 0) sc_update_delay = delay;
@@ -177,7 +177,7 @@ endfunction
 // Every check of a finished scenario: the budget at the ports, arrival
 // order, the model's grant cycles and the idle status. A start from the TAP
 // also places the Update-DR against its TCK edge.
-task automatic sched_check_all(string label, logic [3:0] started, bit by_tap = 1'b1);
+task automatic sched_check_all(string label, logic [3:0] started, bit by_tap = 1'b1); /*verilator no_inline_task*/
   longint update;
   update = sched_derive_update(started);
   if (by_tap) sched_check_update(label, update);
@@ -188,7 +188,7 @@ task automatic sched_check_all(string label, logic [3:0] started, bit by_tap = 1
   sched_expect_apb(sched_idle_state(), {label, ", at the end"});
 endtask
 
-function automatic slot_flags_t sched_slot_flags(int slots[$]);
+function automatic slot_flags_t sched_slot_flags(int slots[$]); /*verilator no_inline_task*/
   slot_flags_t flags;
   foreach (flags[s]) flags[s] = 1'b0;
   foreach (slots[i]) flags[slots[i]] = 1'b1;
@@ -196,7 +196,7 @@ function automatic slot_flags_t sched_slot_flags(int slots[$]);
 endfunction
 
 // Configuration helpers
-task automatic sched_collar(int m, int group, int weight);
+task automatic sched_collar(int m, int group, int weight); /*verilator no_inline_task*/
   plan_enable[m] = 1'b1;
   plan_group[m] = group;
   sc_collar_weight[m] = weight;
@@ -205,7 +205,7 @@ endtask
 // BUILD
 // The build bit, the slots, and an idle status that ignores the cancel. Without
 // the scheduler a March and a logic BIST started together run at once.
-task automatic test_sched_build();
+task automatic test_sched_build(); /*verilator no_inline_task*/
   int slots[$];
   logic [31:0] word;
   logic slverr;
@@ -244,7 +244,7 @@ endtask
 // ENABLE AT 0
 // Weights far over a budget of 1 are neither checked nor held, the cycle
 // counts of release 1.1 hold, and running and total still follow the grants.
-task automatic test_sched_enable_off();
+task automatic test_sched_enable_off(); /*verilator no_inline_task*/
   sched_prepare();
   mem_init();
   lb_by_tap = 1'b1;
@@ -273,7 +273,7 @@ endtask
 // Controller 0 starts first with weight 6 of 10. Controller 1's heavy group
 // 0 then waits, and controller 2's light group and the logic BIST, which
 // would fit, wait behind it. Later groups queue behind them in turn.
-task automatic test_sched_binding();
+task automatic test_sched_binding(); /*verilator no_inline_task*/
   sched_prepare();
   mem_init();
   for (int n = 0; n < 2; n++) lbist_core_setup(n, 4, 8, $urandom_range(3, 1), 1);
@@ -310,7 +310,7 @@ endtask
 // A budget that never binds: the four first requests are granted in four
 // successive cycles, none more than four after its request, and each March
 // C- group keeps to 10 N + 64.
-task automatic test_sched_four();
+task automatic test_sched_four(); /*verilator no_inline_task*/
   longint update;
   longint grant;
   sched_prepare();
@@ -359,7 +359,7 @@ endtask
 // 0 under a budget of 0.
 logic [31:0] sc_probe[2];
 
-task automatic sched_probe_check(longint offset0, longint offset1, int c);
+task automatic sched_probe_check(longint offset0, longint offset1, int c); /*verilator no_inline_task*/
   longint start_edge;
   logic   slverr;
   start_edge = lb_update_edge;
@@ -371,7 +371,7 @@ task automatic sched_probe_check(longint offset0, longint offset1, int c);
 endtask
 
 // o_mem_ready of every memory over the cycles after the next Update-DR
-task automatic sched_watch_ready(int cycles, output logic [NUM_MEMS-1:0] seen);
+task automatic sched_watch_ready(int cycles, output logic [NUM_MEMS-1:0] seen); /*verilator no_inline_task*/
   longint start_edge;
   start_edge = lb_update_edge;
   seen = '1;
@@ -382,7 +382,7 @@ task automatic sched_watch_ready(int cycles, output logic [NUM_MEMS-1:0] seen);
   end
 endtask
 
-task automatic test_sched_oversize();
+task automatic test_sched_oversize(); /*verilator no_inline_task*/
   logic [1023:0] status_before;
   logic [1023:0] status_after;
   logic [1023:0] fifo;
@@ -547,7 +547,7 @@ endtask
 // A log-only group whose FIFO fills holds its weight. The logic BIST run
 // that waits behind it is cancelled, its cores go back to their nodes and
 // a node test on them passes. The March then ends once its log is drained.
-task automatic test_sched_cancel();
+task automatic test_sched_cancel(); /*verilator no_inline_task*/
   logic [31:0] word;
   logic [1023:0] status;
   int slots[$];
@@ -693,7 +693,7 @@ task automatic test_sched_cancel();
 endtask
 
 // The model with the logic BIST request of the second scan and the cancel
-function automatic void sched_compare_cancel(longint cancel, longint lbist_update);
+function automatic void sched_compare_cancel(longint cancel, longint lbist_update); /*verilator no_inline_task*/
   longint update;
   longint expected;
   update = sched_derive_update(4'b0001);
@@ -722,7 +722,7 @@ endfunction
 // The sequencer writes the budget, starts the three controllers and the
 // logic BIST in one scan and waits for all of them, two at a time under the
 // budget, then records every status.
-task automatic test_sched_keyon();
+task automatic test_sched_keyon(); /*verilator no_inline_task*/
   seg_array_t wvalues;
   seg_array_t rvalues;
   int scan;
@@ -908,7 +908,7 @@ endtask
 // for the group's release. i_trst_n changes nothing, in the wait or in the
 // cycle of the grant. i_rst_n in either ends both and clears the scheduler.
 // A TAP scan and an APB read start in the first cycle after each reset.
-task automatic sched_resets_setup();
+task automatic sched_resets_setup(); /*verilator no_inline_task*/
   sched_plan_reset();
   mem_init();
   for (int n = 0; n < 2; n++) lbist_core_setup(n, 3, 6, 1, 1);
@@ -922,7 +922,7 @@ task automatic sched_resets_setup();
   lbist_use(nonzero_seed(), 4, 3, 10, 8'b0000_0011);
 endtask
 
-task automatic sched_access_after_reset(sched_state_t expected, string when);
+task automatic sched_access_after_reset(sched_state_t expected, string when); /*verilator no_inline_task*/
   int slots[$];
   slots = '{SCHED_CONFIG_SLOT, SCHED_STATUS_SLOT};
   fork
@@ -937,7 +937,7 @@ task automatic sched_access_after_reset(sched_state_t expected, string when);
 endtask
 
 // i_rst_n low in the given cycle, or as soon as possible for -1
-task automatic sched_reset_at(longint cycle);
+task automatic sched_reset_at(longint cycle); /*verilator no_inline_task*/
   sched_state_t zero;
   if (cycle >= 0) begin
     wait_until_cycle(cycle - 1);
@@ -962,7 +962,7 @@ task automatic sched_reset_at(longint cycle);
     tb_error($sformatf("the waiting logic BIST shifted in cycle %0d", sm_lb_first));
 endtask
 
-task automatic test_sched_resets();
+task automatic test_sched_resets(); /*verilator no_inline_task*/
   longint delay;
   longint grant;
   sched_state_t expected;
@@ -1055,7 +1055,7 @@ task automatic test_sched_resets();
 endtask
 
 // DISPATCH
-task automatic run_sched_test(input string name, output bit found);
+task automatic run_sched_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "sched_build": test_sched_build();

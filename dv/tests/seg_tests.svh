@@ -4,7 +4,7 @@
 // Random layout of the listed nodes of one segment, with that segment's
 // geometry. Nodes of the other segment keep their configuration.
 task automatic seg_random_layout(int segment, int nodes[$], int max_channels,
-                                 int compare_off_percent);
+                                 int compare_off_percent); /*verilator no_inline_task*/
   node_config_t kept[NUM_NODES];
   int words;
   int mask_words;
@@ -21,14 +21,14 @@ task automatic seg_random_layout(int segment, int nodes[$], int max_channels,
   end
 endtask
 
-function automatic void seg_print_layout();
+function automatic void seg_print_layout(); /*verilator no_inline_task*/
   net_print_layout();
   if (seg_parallel)
     $display("segment 1: W %0d Wm %0d P %0d", seg1_words, seg1_mask_words, seg1_slices);
 endfunction
 
 // A few flipped expected bits on the compare-on nodes of the current segment
-function automatic void seg_flip_some(int count);
+function automatic void seg_flip_some(int count); /*verilator no_inline_task*/
   int nodes[$];
   int n;
   for (int k = 0; k < NUM_NODES; k++)
@@ -42,7 +42,7 @@ function automatic void seg_flip_some(int count);
 endfunction
 
 // Status segments of the enabled nodes, for the check at the end of each run
-task automatic seg_open_status();
+task automatic seg_open_status(); /*verilator no_inline_task*/
   int slots[$];
   for (int n = 0; n < NUM_NODES; n++) if (node_cfg[n].enable) slots.push_back(2 + 2 * n);
   net_open(slots);
@@ -50,13 +50,13 @@ endtask
 
 // Words from index first to last of a queue
 function automatic void seg_slice(input logic [BUS_WIDTH-1:0] words[$], input int first,
-                                  input int last, output logic [BUS_WIDTH-1:0] part[$]);
+                                  input int last, output logic [BUS_WIDTH-1:0] part[$]); /*verilator no_inline_task*/
   part.delete();
   for (int i = first; i <= last && i < words.size(); i++) part.push_back(words[i]);
 endfunction
 
 // Statuses of every node against the model, each node's status segment open
-task automatic seg_check_all_status();
+task automatic seg_check_all_status(); /*verilator no_inline_task*/
   int slots[$];
   for (int n = 0; n < NUM_NODES; n++) slots.push_back(2 + 2 * n);
   net_open(slots);
@@ -64,7 +64,7 @@ task automatic seg_check_all_status();
 endtask
 
 // Slot 87 and the global segment read back, their latency fields included
-task automatic seg_read_latencies(output int latency0, output int latency1);
+task automatic seg_read_latencies(output int latency0, output int latency1); /*verilator no_inline_task*/
   logic [SEG_MAX_BITS-1:0] value;
   net_open('{GLOBAL_SLOT, BUS_CONFIG_SLOT});
   seg_read(GLOBAL_SLOT, value);
@@ -78,7 +78,7 @@ endtask
 // on and off, masks and fields that end in the last word of the slice. The
 // offsets change between rounds while the nodes are idle. The last round has
 // the same geometry and timing on both segments, so that both capture at once.
-task automatic test_seg_pins_two_sets();
+task automatic test_seg_pins_two_sets(); /*verilator no_inline_task*/
   localparam int ROUNDS = 3;
   int w0[ROUNDS] = '{3, 4, 4};
   int m0[ROUNDS] = '{2, 3, 2};
@@ -135,7 +135,7 @@ endtask
 // Serial mode with words on pin pair 1 and a segment 1 geometry that must
 // have no effect, then parallel mode with each pin pair's latency measured
 // against slot 87, the global segment and BUILD, then serial mode again.
-task automatic test_seg_mode_change();
+task automatic test_seg_mode_change(); /*verilator no_inline_task*/
   int nodes0[$] = '{1, 2};
   int nodes1[$] = '{5, 7};
   int all[$] = '{1, 2, 5, 7};
@@ -237,7 +237,7 @@ endtask
 // The closed path, every slot open, slot 87 in this build and BUILD's
 // segment fields. With one segment the SIB captures 0 and never opens, and pin
 // pair 1 stays 0 under a stream with words on its inputs.
-task automatic test_seg_path();
+task automatic test_seg_path(); /*verilator no_inline_task*/
   int slots[$];
   int nodes[$] = '{0, 3, 4, 6};
   logic [SEG_MAX_BITS-1:0] value;
@@ -285,13 +285,13 @@ endtask
 // SEQUENCER
 // Configures through the TAP and hands the network over. The sequencer opens
 // the status segments of the given nodes itself.
-task automatic seg_ist_setup(bit parallel);
+task automatic seg_ist_setup(bit parallel); /*verilator no_inline_task*/
   seg_apply(parallel);
   seg_print_layout();
   tap_ir(IR_BYPASS);
 endtask
 
-function automatic void seg_nodes_enabled(output int nodes[$], output int slots[$]);
+function automatic void seg_nodes_enabled(output int nodes[$], output int slots[$]); /*verilator no_inline_task*/
   nodes.delete();
   slots.delete();
   for (int n = 0; n < NUM_NODES; n++) begin
@@ -306,7 +306,7 @@ endfunction
 // shorter lane, and a SCAN right after it. Segment 1 has every node selected
 // and segment 0 one, so a SCAN that waited only for pin pair 0 would capture
 // the last node of segment 1 before END.
-task automatic test_seg_play_rate();
+task automatic test_seg_play_rate(); /*verilator no_inline_task*/
   logic [BUS_WIDTH-1:0] played0[$];
   logic [BUS_WIDTH-1:0] played1[$];
   int nodes[$];
@@ -371,7 +371,7 @@ endtask
 
 // Single-lane PLAYs, a two-lane PLAY of lanes with unequal sets whose rest
 // goes out on one lane, under random read latency and backpressure.
-task automatic test_seg_play_mixed();
+task automatic test_seg_play_mixed(); /*verilator no_inline_task*/
   logic [BUS_WIDTH-1:0] played0[$];
   logic [BUS_WIDTH-1:0] played1[$];
   logic [BUS_WIDTH-1:0] part0[$];
@@ -437,7 +437,7 @@ endtask
 // Each program plays some words on an allowed lane first. The PLAY with the
 // lane field that the mode does not allow ends the run with error 3, and none
 // of its words reaches either lane.
-task automatic seg_lane_case(bit parallel, int field);
+task automatic seg_lane_case(bit parallel, int field); /*verilator no_inline_task*/
   logic [BUS_WIDTH-1:0] good[$];
   logic [BUS_WIDTH-1:0] bad[$];
   int bad_command;
@@ -478,7 +478,7 @@ task automatic seg_lane_case(bit parallel, int field);
   ist_finish_checks();
 endtask
 
-task automatic test_seg_lane_unknown();
+task automatic test_seg_lane_unknown(); /*verilator no_inline_task*/
   seg_lane_case(1'b0, 1);
   seg_lane_case(1'b0, LANE_BOTH);
   seg_lane_case(1'b0, 3);
@@ -495,7 +495,7 @@ localparam int SEG_SPLIT_P = 24;
 localparam int SEG_SPLIT_PATTERNS = 5;
 int seg_split_cores[6] = '{0, 1, 2, 4, 5, 6};
 
-task automatic seg_split_configure(bit parallel);
+task automatic seg_split_configure(bit parallel); /*verilator no_inline_task*/
   int lengths[CHANNELS];
   int unsigned seed;
   net_deselect_all();
@@ -516,7 +516,7 @@ task automatic seg_split_configure(bit parallel);
   end
 endtask
 
-function automatic void seg_split_set();
+function automatic void seg_split_set(); /*verilator no_inline_task*/
   put_control(OP_START, 1'b1);
   for (int p = 0; p < SEG_SPLIT_PATTERNS; p++) begin
     put_mask_slice();
@@ -529,7 +529,7 @@ function automatic void seg_split_set();
   seg_flip_some(4);
 endfunction
 
-function automatic void seg_split_streams(bit parallel);
+function automatic void seg_split_streams(bit parallel); /*verilator no_inline_task*/
   seg_clear_streams();
   if (parallel) begin
     seg_build(1);
@@ -540,7 +540,7 @@ function automatic void seg_split_streams(bit parallel);
 endfunction
 
 // Every node applied every slice without overrun, in the model
-function automatic void seg_split_model_check(string what);
+function automatic void seg_split_model_check(string what); /*verilator no_inline_task*/
   logic [STATUS_BITS-1:0] status;
   foreach (seg_split_cores[i]) begin
     status = STATUS_BITS'(stream_status(seg_split_cores[i]));
@@ -565,7 +565,7 @@ endfunction
 // slices, and every cycle of the span that is not a data word counts as
 // overhead, gaps included.
 function automatic void seg_split_figures(string source, int pair, bus_word_t returned[$],
-                                          output real efficiency, output real overhead);
+                                          output real efficiency, output real overhead); /*verilator no_inline_task*/
   int data;
   longint span;
   data = SEG_SPLIT_PATTERNS * SEG_SPLIT_P * 6;
@@ -589,7 +589,7 @@ function automatic void seg_split_figures(string source, int pair, bus_word_t re
     tb_error($sformatf("%s: segment %0d overhead %0.2f words per pattern", source, pair, overhead));
 endfunction
 
-function automatic void seg_split_ratio(string source, longint serial, longint parallel);
+function automatic void seg_split_ratio(string source, longint serial, longint parallel); /*verilator no_inline_task*/
   real ratio;
   ratio = real'(parallel) / real'(serial);
   $display("METRIC split_%s_cycles=%0d split_%s_serial_cycles=%0d split_%s_cycle_ratio=%0.4f",
@@ -599,14 +599,14 @@ function automatic void seg_split_ratio(string source, longint serial, longint p
 endfunction
 
 // Cycles from the first word entering to the last word returned on either pin pair
-function automatic longint seg_set_cycles(longint first_in);
+function automatic longint seg_set_cycles(longint first_in); /*verilator no_inline_task*/
   longint last = 0;
   if (bus_returned.size() > 0) last = bus_returned[$].cycle;
   if (bus1_returned.size() > 0 && bus1_returned[$].cycle > last) last = bus1_returned[$].cycle;
   return last - first_in + 1;
 endfunction
 
-task automatic test_seg_split_pins();
+task automatic test_seg_split_pins(); /*verilator no_inline_task*/
   longint serial;
   longint parallel;
   real efficiency;
@@ -636,7 +636,7 @@ endtask
 
 // The same sets from the sequencer at read latency 16: one PLAY on lane 0 in
 // serial mode, one on both lanes in parallel mode.
-task automatic seg_split_ist_run(bit parallel, output longint cycles);
+task automatic seg_split_ist_run(bit parallel, output longint cycles); /*verilator no_inline_task*/
   logic [BUS_WIDTH-1:0] played0[$];
   logic [BUS_WIDTH-1:0] played1[$];
   int nodes[$];
@@ -673,7 +673,7 @@ task automatic seg_split_ist_run(bit parallel, output longint cycles);
   ist_finish_checks();
 endtask
 
-task automatic test_seg_split_ist();
+task automatic test_seg_split_ist(); /*verilator no_inline_task*/
   longint serial;
   longint parallel;
   real efficiency;
@@ -691,7 +691,7 @@ endtask
 // cycle. Then i_trst_n during another two-lane PLAY, which goes on because the
 // TAP owns nothing, with an IDCODE read from the first cycle after it. The
 // mode and segment 1's geometry stay.
-task automatic test_seg_resets();
+task automatic test_seg_resets(); /*verilator no_inline_task*/
   logic [BUS_WIDTH-1:0] played0[$];
   logic [BUS_WIDTH-1:0] played1[$];
   logic [31:0] word;
@@ -802,7 +802,7 @@ endtask
 // PIN-BUS ENABLE SET DURING A TWO-LANE PLAY
 // The run ends with error 5, and from then on both pin pairs feed their
 // segments.
-task automatic test_seg_pinbus_preempt();
+task automatic test_seg_pinbus_preempt(); /*verilator no_inline_task*/
   logic [BUS_WIDTH-1:0] played0[$];
   logic [BUS_WIDTH-1:0] played1[$];
   logic [BUS_WIDTH-1:0] pins0[$];
@@ -865,7 +865,7 @@ endtask
 // words of pin pair 0 only, and segment 1's stream returns on pin pair 1 as
 // the model predicts. The sync field comes from the fail-bitmap environment.
 
-task automatic test_seg_fbm_upload();
+task automatic test_seg_fbm_upload(); /*verilator no_inline_task*/
   int nodes1[$] = '{5, 6};
   logic [SEG_MAX_BITS-1:0] value;
   int expected[$];
@@ -963,7 +963,7 @@ task automatic test_seg_fbm_upload();
 endtask
 
 // TEST LIST
-task automatic run_seg_test(input string name, output bit found);
+task automatic run_seg_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "seg_pins_two_sets": test_seg_pins_two_sets();

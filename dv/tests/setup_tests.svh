@@ -7,7 +7,7 @@ typedef struct {
 } setup_field_t;
 
 // FIELDS
-function automatic void setup_fields(input int slot, output setup_field_t fields[$]);
+function automatic void setup_fields(input int slot, output setup_field_t fields[$]); /*verilator no_inline_task*/
   seg_kind_t kind;
   fields.delete();
   kind = seg_kind(slot);
@@ -96,7 +96,7 @@ function automatic void setup_fields(input int slot, output setup_field_t fields
   endcase
 endfunction
 
-function automatic logic [63:0] setup_slice(logic [1023:0] value, int lsb, int width);
+function automatic logic [63:0] setup_slice(logic [1023:0] value, int lsb, int width); /*verilator no_inline_task*/
   logic [63:0] slice = '0;
   for (int b = 0; b < width; b++) slice[b] = value[lsb+b];
   return slice;
@@ -111,7 +111,7 @@ end
 
 // Compares field by field and names each field that differs.
 function automatic void setup_check_fields(int slot, logic [1023:0] got, logic [1023:0] expected,
-                                           string step);
+                                           string step); /*verilator no_inline_task*/
   setup_field_t fields[$];
   string name;
   logic [63:0] got_field;
@@ -135,24 +135,24 @@ function automatic void setup_check_fields(int slot, logic [1023:0] got, logic [
 endfunction
 
 // HELPERS
-function automatic void setup_step(string text);
+function automatic void setup_step(string text); /*verilator no_inline_task*/
   $display("[%0t] %s", $time, text);
 endfunction
 
-function automatic logic [1023:0] setup_random_value(int slot);
+function automatic logic [1023:0] setup_random_value(int slot); /*verilator no_inline_task*/
   logic [1023:0] value;
   for (int i = 0; i < 32; i++) value[32*i+:32] = $urandom();
   return value & seg_mask(slot);
 endfunction
 
-function automatic logic [4095:0] setup_random_bits();
+function automatic logic [4095:0] setup_random_bits(); /*verilator no_inline_task*/
   logic [4095:0] value;
   for (int i = 0; i < 128; i++) value[32*i+:32] = $urandom();
   return value;
 endfunction
 
 // Every memory is released once the power-on load has ended.
-task automatic setup_wait_load_done();
+task automatic setup_wait_load_done(); /*verilator no_inline_task*/
   int cycles = 0;
   while (o_mem_ready !== '1 && cycles < 5000) begin
     @(posedge clk);
@@ -164,13 +164,13 @@ task automatic setup_wait_load_done();
   end
 endtask
 
-function automatic void setup_expect_ready(logic [NUM_MEMS-1:0] expected, string step);
+function automatic void setup_expect_ready(logic [NUM_MEMS-1:0] expected, string step); /*verilator no_inline_task*/
   if (o_mem_ready !== expected) begin
     tb_error($sformatf("%s: o_mem_ready is %b, expected %b", step, o_mem_ready, expected));
   end
 endfunction
 
-function automatic void setup_expect_length(int expected, string step);
+function automatic void setup_expect_length(int expected, string step); /*verilator no_inline_task*/
   if (net_path_length() != expected) begin
     tb_error($sformatf(
              "%s: the test expects a %0d-bit path where the model has %0d",
@@ -182,7 +182,7 @@ function automatic void setup_expect_length(int expected, string step);
 endfunction
 
 // IDCODE read with the bits shifted in behind it
-task automatic setup_check_idcode(string step);
+task automatic setup_check_idcode(string step); /*verilator no_inline_task*/
   logic [63:0] din;
   logic [63:0] dout;
   din = {$urandom(), $urandom()};
@@ -200,7 +200,7 @@ task automatic setup_check_idcode(string step);
   end
 endtask
 
-task automatic setup_check_bypass(string step);
+task automatic setup_check_bypass(string step); /*verilator no_inline_task*/
   logic [63:0] din;
   logic [63:0] dout;
   din = {$urandom(), $urandom()};
@@ -214,7 +214,7 @@ endtask
 
 // Opens the slots, reads every open configuration segment and checks each
 // field against the model.
-task automatic setup_read_all(string step);
+task automatic setup_read_all(string step); /*verilator no_inline_task*/
   seg_array_t expected;
   seg_array_t rvalues;
   for (int s = 0; s < NUM_SLOTS; s++) expected[s] = seg_expected(s);
@@ -225,7 +225,7 @@ task automatic setup_read_all(string step);
 endtask
 
 // IDCODE AND BYPASS
-task automatic setup_idcode_bypass_test();
+task automatic setup_idcode_bypass_test(); /*verilator no_inline_task*/
   int rates[2] = '{2, 4};
   logic [63:0] ir_out;
   logic [3:0] code;
@@ -262,7 +262,7 @@ task automatic setup_idcode_bypass_test();
 endtask
 
 // CONFIGURATION READ-BACK
-task automatic setup_readback_test();
+task automatic setup_readback_test(); /*verilator no_inline_task*/
   int slots[$];
   seg_array_t wvalues;
   seg_array_t rvalues;
@@ -300,7 +300,7 @@ task automatic setup_readback_test();
 endtask
 
 // LOADER SEGMENTS
-task automatic setup_readback_loader_test();
+task automatic setup_readback_loader_test(); /*verilator no_inline_task*/
   logic [1023:0] value;
   logic [1023:0] expected;
   tck_half = 2;
@@ -339,7 +339,7 @@ always @(o_tdo or o_tdo_en) begin
   end
 end
 
-task automatic setup_tdo_timing_test();
+task automatic setup_tdo_timing_test(); /*verilator no_inline_task*/
   int rates[2] = '{8, 2};
   logic [1023:0] value;
   setup_tdo_monitor = 1'b1;
@@ -367,7 +367,7 @@ task automatic setup_tdo_timing_test();
 endtask
 
 // SIBS AND TAP OWNERSHIP
-task automatic setup_sib_owner_test();
+task automatic setup_sib_owner_test(); /*verilator no_inline_task*/
   int   open_length;
   logic pinbus;
   tck_half = 2;
@@ -423,7 +423,7 @@ task automatic setup_sib_owner_test();
 endtask
 
 // TAP RESET
-task automatic setup_trst_test();
+task automatic setup_trst_test(); /*verilator no_inline_task*/
   int reads;
   logic [4095:0] din;
   logic [4095:0] dout;
@@ -489,7 +489,7 @@ task automatic setup_trst_test();
 endtask
 
 // SYSTEM RESET
-task automatic setup_reset_test();
+task automatic setup_reset_test(); /*verilator no_inline_task*/
   int slots[$] = '{GLOBAL_SLOT, 1, 3, 17, 19, 21};
   logic [4095:0] din;
   logic [4095:0] dout;
@@ -543,7 +543,7 @@ always @(posedge clk) begin
   end
 end
 
-task automatic setup_chain_test();
+task automatic setup_chain_test(); /*verilator no_inline_task*/
   logic [1023:0] value;
   logic [1023:0] previous;
   logic [1023:0] expected;
@@ -577,7 +577,7 @@ endtask
 // Pause-IR and Pause-DR in mid-scan, Exit2 back to Shift and on to Update,
 // and a SETUP scan without a shift, which updates each SIB with its own
 // captured state and each command bit with the 0 it captured.
-task automatic setup_ir_pause_check(int pause_at, logic [3:0] code);
+task automatic setup_ir_pause_check(int pause_at, logic [3:0] code); /*verilator no_inline_task*/
   logic [63:0] din;
   logic [63:0] dout;
   din = {$urandom(), $urandom()};
@@ -597,7 +597,7 @@ endtask
 
 // Paused and unpaused reads of the open path must agree, and both must
 // match the model.
-task automatic setup_paused_read(int pause_at, string step);
+task automatic setup_paused_read(int pause_at, string step); /*verilator no_inline_task*/
   seg_array_t paused;
   seg_array_t plain;
   tap_pause_at = pause_at;
@@ -619,7 +619,7 @@ task automatic setup_paused_read(int pause_at, string step);
   end
 endtask
 
-task automatic setup_tap_pause_test();
+task automatic setup_tap_pause_test(); /*verilator no_inline_task*/
   int slots[$] = '{GLOBAL_SLOT, 1, 7, 19, LOADER_STATUS_SLOT};
   seg_array_t wvalues;
   seg_array_t rvalues;
@@ -703,7 +703,7 @@ task automatic setup_tap_pause_test();
 endtask
 
 // BUILD OPTIONS
-task automatic setup_build_test(bit ist, bit bira, bit compare);
+task automatic setup_build_test(bit ist, bit bira, bit compare); /*verilator no_inline_task*/
   logic [1023:0] value;
   tck_half = 2;
   if (IST_EN != ist || BIRA_EN != bira || COMPARE_EN != compare || PIPE_STAGES != 0) begin
@@ -739,7 +739,7 @@ task automatic setup_build_test(bit ist, bit bira, bit compare);
 endtask
 
 // DISPATCH
-task automatic run_setup_test(input string name, output bit found);
+task automatic run_setup_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "setup_idcode_bypass": setup_idcode_bypass_test();
