@@ -5,9 +5,12 @@ TECH_LEF := $(STDCELL_DIR)/lef/sg13g2_tech.lef
 
 # SIMULATOR
 # The test runner reads these. {seed} is replaced by the seed of each test.
+# The runner starts one simulator per core, so each keeps to one thread. With its
+# default threads, fbm_pins_rate took 21 s of processor time for 7 s of wall clock;
+# with one simulation and one build thread it took 14 s.
 SIM_NAME := poppy
-SIM_CHECK := poppy sim --lint-only --timescale 1ns/1ps --top shk_tb
-SIM_RUN := poppy sim --timescale 1ns/1ps --top shk_tb --seed {seed}
+SIM_CHECK := poppy sim --lint-only --build-threads 1 --timescale 1ns/1ps --top shk_tb
+SIM_RUN := poppy sim --threads 1 --build-threads 1 --timescale 1ns/1ps --top shk_tb --seed {seed}
 SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module shk_top
 # The runner compiles the C model once into {lib}.so and loads it in every run,
 # in place of the C sources that the simulator would compile for each test.
