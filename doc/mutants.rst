@@ -74,10 +74,10 @@ line is gone.
    "M048", "pipe", "rtl/shk_ist.sv:537", "if (play_word) begin", "if (!(play_word)) begin", "ist_play_stream", "killed"
    "M049", "pipe", "rtl/shk_pipe.sv:99", "assign o_cfg_so = 1'b0;", "assign o_cfg_so = 1'b1;", "proof", "equivalent"
    "M050", "pipe", "rtl/shk_ist.sv:362", "play_word = 1'b0;", "play_word = 1'b1;", "ist_play_stream", "killed"
-   "M051", "fbm", "rtl/shk_fbm.sv:311", "end else if (cfg_written) begin", "end else if (!(cfg_written)) begin", "fbm_smoke_pins", "killed"
-   "M052", "fbm", "rtl/shk_ist_diag.sv:192", "end else if (diag_aw_done) begin", "end else if (!(diag_aw_done)) begin", "fbm_smoke_writer_busy", "killed"
-   "M053", "fbm", "rtl/shk_fbm.sv:271", "send_r <= 1'b1;", "send_r <= 1'b0;", "fbm_smoke_pins", "killed"
-   "M054", "fbm", "rtl/shk_ist_diag.sv:172", "active_r <= 1'b0;", "active_r <= 1'b1;", "fbm_smoke_writer", "killed"
+   "M051", "fbm", "rtl/shk_fbm.sv:311", "end else if (cfg_written) begin", "end else if (!(cfg_written)) begin", "fbm_mem_boundary", "killed"
+   "M052", "fbm", "rtl/shk_ist_diag.sv:192", "end else if (diag_aw_done) begin", "end else if (!(diag_aw_done)) begin", "fbm_keyon", "killed"
+   "M053", "fbm", "rtl/shk_fbm.sv:271", "send_r <= 1'b1;", "send_r <= 1'b0;", "fbm_mem_boundary", "killed"
+   "M054", "fbm", "rtl/shk_ist_diag.sv:172", "active_r <= 1'b0;", "active_r <= 1'b1;", "fbm_keyon", "killed"
 
 Checkers on planted bugs
 ------------------------
