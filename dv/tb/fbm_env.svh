@@ -302,6 +302,66 @@ task automatic fbm_expect_writer(input int written, input int dropped, input bit
   $display("%s: %0d entries written, %0d dropped", step, written, dropped);
 endtask
 
+// WRITER BURSTS
+// Every write burst from its address handshake to its response, in order,
+// with those into the buffer window marked as entries. The writer keeps at
+// most one entry in flight, so a buffer address offered while an entry burst
+// still waits for its response is an error. The responses of the entry bursts
+// are what FBM_WRITTEN must follow.
+localparam int FBM_COUNT_LAG = 4;  // cycles from a response to its count on APB
+
+bit fbm_burst_entry[$];
+int fbm_entry_open = 0;  // entry bursts between address and response
+bit fbm_burst_reported = 1'b0;
+longint fbm_entry_okay_cycle[$];
+
+always @(posedge clk) begin : fbm_writer_monitor
+  if (i_rst_n !== 1'b1) begin
+    fbm_burst_entry.delete();
+    fbm_entry_open = 0;
+    fbm_burst_reported = 1'b0;
+  end else begin
+    if (i_axi_bvalid === 1'b1 && o_axi_bready === 1'b1) begin
+      if (fbm_burst_entry.size() == 0) begin
+        fbm_error($sformatf("cycle %0d: write response with no burst open", bus_cycle));
+      end else begin
+        if (fbm_burst_entry[0]) begin
+          fbm_entry_open--;
+          if (i_axi_bresp == 2'b00) fbm_entry_okay_cycle.push_back(bus_cycle);
+        end
+        void'(fbm_burst_entry.pop_front());
+      end
+    end
+    if (o_axi_awvalid === 1'b1 && u_axi_mem.in_buffer(o_axi_awaddr, int'(o_axi_awlen))) begin
+      if (fbm_entry_open != 0 && !fbm_burst_reported) begin
+        fbm_error($sformatf("cycle %0d: entry burst at %h offered before the last one's response",
+                            bus_cycle, o_axi_awaddr));
+        fbm_burst_reported = 1'b1;
+      end
+    end
+    if (o_axi_awvalid === 1'b1 && i_axi_awready === 1'b1) begin
+      fbm_burst_entry.push_back(u_axi_mem.in_buffer(o_axi_awaddr, int'(o_axi_awlen)));
+      if (fbm_burst_entry[$]) fbm_entry_open++;
+      fbm_burst_reported = 1'b0;
+    end
+  end
+end
+
+// FBM_WRITTEN as read in a cycle: never ahead of the OKAY responses to the
+// entry bursts before it, and behind them by at most FBM_COUNT_LAG cycles
+function automatic void fbm_check_written(int written, longint cycle, string step); /*verilator no_inline_task*/
+  int answered = 0;
+  int settled = 0;
+  foreach (fbm_entry_okay_cycle[i]) begin
+    if (fbm_entry_okay_cycle[i] <= cycle) answered++;
+    if (fbm_entry_okay_cycle[i] <= cycle - FBM_COUNT_LAG) settled++;
+  end
+  if (written > answered || written < settled) begin
+    fbm_error($sformatf("%s: FBM_WRITTEN %0d in cycle %0d, %0d entry bursts answered by then, %0d by %0d cycles before",
+                        step, written, cycle, answered, settled, FBM_COUNT_LAG));
+  end
+endfunction
+
 // RUNS WITH ANALYSIS
 // Predicts controller c's run and gives the analysis model its records, for a
 // start that follows at once.
