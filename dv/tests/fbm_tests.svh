@@ -1044,6 +1044,306 @@ task automatic test_fbm_default_table(); /*verilator no_inline_task*/
   test_fbm_path();
 endtask
 
+// COUNTS AT THEIR LIMIT
+// Every count saturates at 65,535. Element 0 writes 0 and elements 1 to 15
+// read it back six times, so that with I/O 0 stuck at 1 every read fails, one
+// a cycle in each controller. Each controller tests 256 words one memory after
+// the other, which gives 23,040 failing reads a controller and 69,120 a March.
+localparam int FBM_COUNT_MAX = 65_535;
+
+task automatic fbm_failing_plan(input int c); /*verilator no_inline_task*/
+  plan_element[c][0] = element_value(1'b0, '{OP_W0});
+  for (int e = 1; e < 16; e++) begin
+    plan_element[c][e] = element_value(1'(e % 2), '{OP_R0, OP_R0, OP_R0, OP_R0, OP_R0, OP_R0});
+  end
+  plan_last[c] = 15;
+endtask
+
+// Writes the controllers in mask, their FIFOs for analysis and their collars
+// in one scan, and sets the March simulator to match.
+task automatic fbm_configure_together(input int mask); /*verilator no_inline_task*/
+  int slots[$];
+  int none[$];
+  seg_array_t wvalues;
+  seg_array_t rvalues;
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    if (!mask[c]) continue;
+    slots.push_back(ctrl_config_slot(c));
+    slots.push_back(fifo_config_slot(c));
+    for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+      slots.push_back(collar_config_slot(SLOTS_PER_CONTROLLER * c + j));
+    end
+  end
+  mem_open(slots);
+  wvalues = net_shift_back_values();
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    if (!mask[c]) continue;
+    wvalues[ctrl_config_slot(c)] = ctrl_config_value(c);
+    wvalues[fifo_config_slot(c)] = '0;
+    for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+      int m = SLOTS_PER_CONTROLLER * c + j;
+      wvalues[collar_config_slot(m)] = collar_config_value(m);
+    end
+  end
+  mem_rw_all(wvalues, rvalues);
+  mem_open(none);
+
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    if (!mask[c]) continue;
+    for (int e = 0; e < 16; e++) march_set_element(c, e, plan_element[c][e]);
+    march_set_control(c, plan_last[c], plan_background[c], int'(plan_fast_row[c]),
+                      plan_xor_mask[c]);
+    for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+      int m = SLOTS_PER_CONTROLLER * c + j;
+      march_set_collar(m, int'(plan_enable[m]), plan_group[m]);
+      mem_model_latency(m, plan_latency2[m] ? 2 : 1);
+    end
+  end
+endtask
+
+// Memories 6 and 7 of controller 0 and every memory of controllers 1 and 2
+task automatic fbm_failing_setup(); /*verilator no_inline_task*/
+  bira_init();
+  for (int m = 6; m < MEMORIES; m++) begin
+    plan_enable[m] = 1'b1;
+    plan_group[m]  = m % SLOTS_PER_CONTROLLER;
+    mem_fault(m, FAULT_IO, 0, 0, 1);
+  end
+  for (int c = 0; c < CONTROLLERS; c++) fbm_failing_plan(c);
+  fbm_configure_together(3'b111);
+endtask
+
+// Controller 2 back to March C- on memory 16 alone, 96 failing reads
+task automatic fbm_short_setup(); /*verilator no_inline_task*/
+  logic [1023:0] march = march_c_minus();
+  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) plan_enable[2*SLOTS_PER_CONTROLLER+j] = 1'b0;
+  plan_enable[16] = 1'b1;
+  plan_group[16] = 0;
+  for (int e = 0; e < 16; e++) plan_element[2][e] = int'(march[16*e+:16]);
+  plan_last[2] = 5;
+  fbm_configure_together(3'b100);
+endtask
+
+// Polls BIST_STATUS until every controller in mask and its analysis are
+// idle. The accesses and the analysis results are left to the other tests.
+task automatic fbm_wait_idle(input int mask, input int limit = 200_000); /*verilator no_inline_task*/
+  logic [31:0] word;
+  longint give_up = bus_cycle + limit;
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    if (!mask[c]) continue;
+    do begin
+      wait_cycles(20);
+      reg_read("BIST_STATUS", word, c);
+    end while ((reg_get(word, "BIST_STATUS.busy") != 0 ||
+                reg_get(word, "BIST_STATUS.analysis_busy") != 0) && bus_cycle < give_up);
+  end
+  if (bus_cycle >= give_up) tb_error("a diagnosed controller or its analysis stays busy");
+  net_chain_locked = 1'b0;
+endtask
+
+// Runs the controllers in mask together and returns their failing reads.
+task automatic fbm_count_run(input int mask, output int reads,
+                             input int limit = 200_000); /*verilator no_inline_task*/
+  fbm_start_together(mask);
+  fbm_wait_idle(mask, limit);
+  reads = fbm_model_total(mask);
+endtask
+
+// TRST and Test-Logic-Reset leave the counts alone.
+task automatic fbm_tap_resets(); /*verilator no_inline_task*/
+  tap_trst(3);
+  tap_rise_next();
+  tap_reset();
+endtask
+
+// Limit 1 with three controllers failing at once drops up to three reads a
+// cycle. The one entry goes to controller 1, whose first failing read ties
+// with controller 2's and comes before controller 0's.
+task automatic test_fbm_count_dropped(); /*verilator no_inline_task*/
+  int reads;
+  int total;
+  longint cycle[2];
+  bit write;
+  logic [13:0] addr;
+  logic [63:0] wdata;
+  fbm_failing_setup();
+  fbm_config_write(3'b111, FBM_PINS, 1);
+  fbm_pins_begin();
+  fbm_count_run(3'b111, reads);
+  fbm_pins_end(1'b1);
+  $display("%0d failing reads, %0d past the limit", reads, reads - 1);
+  if (reads - 1 <= FBM_COUNT_MAX) tb_error("too few failing reads to saturate dropped");
+  mem_model_access(8, 32, cycle[0], write, addr, wdata);
+  mem_model_access(16, 32, cycle[1], write, addr, wdata);
+  if (cycle[0] != cycle[1]) begin
+    tb_error($sformatf("first failing reads of controllers 1 and 2 in cycles %0d and %0d",
+                       cycle[0], cycle[1]));
+  end
+  total = fbm_compare(3'b111, 1'b0);
+  if (total != 1 || fbm_entries[8].size() != 1) begin
+    tb_error($sformatf("%0d entries, %0d of memory 8, expected its first alone", total,
+                       fbm_entries[8].size()));
+  end
+  fbm_expect_status(1, FBM_COUNT_MAX, "dropped saturated");
+
+  // the count stays at its limit in a second March
+  fbm_short_setup();
+  fbm_pins_begin();
+  fbm_count_run(3'b100, reads);
+  fbm_pins_end(1'b1);
+  if (fbm_compare(3'b100, 1'b0) != 0) tb_error("an entry past the limit");
+  fbm_expect_status(1, FBM_COUNT_MAX, "second March past the limit");
+  fbm_tap_resets();
+  reg_write("FBM_CTRL", reg_put("FBM_CTRL.enable", 1));
+  reg_write("FBM_CTRL", 0);
+  fbm_expect_status(1, FBM_COUNT_MAX, "TRST, Test-Logic-Reset and FBM_CTRL writes");
+  bus_check = 1'b1;
+
+  // the configuration write clears both counts and the limit's count
+  fbm_config_write(3'b100, FBM_PINS, 2);
+  fbm_pins_begin();
+  fbm_count_run(3'b100, reads);
+  fbm_pins_end(1'b1);
+  if (fbm_compare(3'b100, 1'b0) != 2) tb_error("not two entries after the configuration write");
+  fbm_expect_status(2, reads - 2, "after the configuration write");
+  bus_check = 1'b1;
+endtask
+
+// Limit 0 and the memory target with the writer disabled, which takes every
+// entry at once, saturate uploaded and FBM_DROPPED together. A configuration
+// write clears uploaded alone, and a write of FBM_CTRL with bit 0 set clears
+// FBM_DROPPED alone.
+task automatic test_fbm_count_uploaded(); /*verilator no_inline_task*/
+  int reads;
+  fbm_failing_setup();
+  fbm_axi_prepare();
+  fbm_config_write(3'b111, FBM_MEMORY, 0);
+  fbm_count_run(3'b111, reads);
+  $display("%0d failing reads into the disabled writer", reads);
+  if (reads <= FBM_COUNT_MAX) tb_error("too few failing reads to saturate uploaded");
+  fbm_expect_status(FBM_COUNT_MAX, 0, "uploaded saturated");
+  fbm_expect_writer(0, FBM_COUNT_MAX, 1'b0, 1'b0, 1'b0, "FBM_DROPPED saturated");
+
+  // both stay at their limit
+  fbm_short_setup();
+  fbm_count_run(3'b100, reads);
+  fbm_tap_resets();
+  reg_write("FBM_CTRL", 0);
+  fbm_expect_status(FBM_COUNT_MAX, 0, "second March, TRST and FBM_CTRL written with 0");
+  fbm_expect_writer(0, FBM_COUNT_MAX, 1'b0, 1'b0, 1'b0,
+                    "second March, TRST and FBM_CTRL written with 0");
+  if (u_axi_mem.write_log.size() != 0) tb_error("AXI writes with the writer disabled");
+
+  // each clearing rule touches its own count only
+  fbm_config_write(3'b100, FBM_MEMORY, 0);
+  fbm_expect_writer(0, FBM_COUNT_MAX, 1'b0, 1'b0, 1'b0, "after the configuration write");
+  reg_write("FBM_CTRL", reg_put("FBM_CTRL.enable", 1));
+  fbm_expect_writer(0, 0, 1'b0, 1'b0, 1'b1, "after FBM_CTRL bit 0");
+  fbm_expect_status(0, 0, "after FBM_CTRL bit 0");
+
+  // a short March then counts from 0 and writes from the base
+  fbm_writer(32'h0015_0000, 256, 1'b1);
+  fbm_count_run(3'b100, reads);
+  fbm_expect_writer(reads, 0, 1'b0, 1'b0, 1'b1, "short March after the clears");
+  fbm_clear_got();
+  fbm_read_buffer(fbm_base, reads);
+  void'(fbm_compare(3'b100, 1'b1));
+  fbm_check_bursts(reads);
+  fbm_expect_status(reads, 0, "short March after the clears");
+  ist_finish_checks();
+endtask
+
+// Limit 65,535 over two Marches puts uploaded, dropped and FBM_DROPPED at
+// 65,535 together, and a system reset clears all three with the
+// configuration and the writer's registers.
+task automatic test_fbm_count_reset(); /*verilator no_inline_task*/
+  int reads[2];
+  int none[$];
+  logic [1023:0] config_value;
+  fbm_failing_setup();
+  fbm_axi_prepare();
+  fbm_config_write(3'b111, FBM_MEMORY, FBM_COUNT_MAX);
+  fbm_count_run(3'b111, reads[0]);
+  fbm_count_run(3'b111, reads[1]);
+  $display("%0d and %0d failing reads", reads[0], reads[1]);
+  if (reads[0] <= FBM_COUNT_MAX || reads[0] + reads[1] - FBM_COUNT_MAX <= FBM_COUNT_MAX) begin
+    tb_error("too few failing reads to reach every limit");
+  end
+  fbm_expect_status(FBM_COUNT_MAX, FBM_COUNT_MAX, "every count at its limit");
+  fbm_expect_writer(0, FBM_COUNT_MAX, 1'b0, 1'b0, 1'b0, "every count at its limit");
+
+  sys_reset(5);
+  net_chain_locked = 1'b0;
+  reg_expect("FBM_CTRL", 0);
+  reg_expect("FBM_BASE", 0);
+  reg_expect("FBM_SIZE", 0);
+  reg_expect("FBM_WRITTEN", 0);
+  reg_expect("FBM_DROPPED", 0);
+  reg_expect("FBM_STATUS", reg_put("FBM_STATUS.empty", 1));
+  mem_wait_ready();
+  fbm_expect_status(0, 0, "after the reset");
+  mem_open('{FBM_CONFIG_SLOT});
+  mem_seg_read(FBM_CONFIG_SLOT, config_value);
+  mem_open(none);
+  if (config_value[19:0] !== '0) begin
+    tb_error($sformatf("configuration %h after the reset", config_value[19:0]));
+  end
+  if (u_axi_mem.write_log.size() != 0) tb_error("AXI writes with the writer disabled");
+  ist_finish_checks();
+endtask
+
+// FBM_WRITTEN at its limit, a buffer of 65,535 entries, takes about eight
+// cycles an entry, so it runs in the long list. A 4K-word memory of the
+// default table with three elements of six reads gives 73,728 failing reads.
+// After a write of FBM_CTRL with bit 0 set, three stuck cells of memory 16
+// give nine entries from the base.
+task automatic test_fbm_count_written(); /*verilator no_inline_task*/
+  int reads;
+  longint start;
+  bira_init();
+  fbm_axi_prepare();
+  u_axi_mem.set_fixed(4);
+  plan_enable[8] = 1'b1;
+  mem_fault(8, FAULT_IO, 0, 0, 1);
+  plan_element[1][0] = element_value(1'b0, '{OP_W0});
+  for (int e = 1; e < 4; e++) begin
+    plan_element[1][e] = element_value(1'(e % 2), '{OP_R0, OP_R0, OP_R0, OP_R0, OP_R0, OP_R0});
+  end
+  plan_last[1] = 3;
+  repair_configure(1);
+  plan_enable[16] = 1'b1;
+  fbm_stuck_cells(16, 0, 3);
+  repair_configure(2);
+  fbm_writer(32'h0100_0000, FBM_COUNT_MAX, 1'b1);
+  fbm_config_write(3'b010, FBM_MEMORY, 0);
+  start = bus_cycle;
+  fbm_count_run(3'b010, reads, 1_000_000);
+  $display("%0d failing reads into a buffer of %0d entries in %0d cycles", reads, FBM_COUNT_MAX,
+           bus_cycle - start);
+  if (reads <= FBM_COUNT_MAX) tb_error("too few failing reads to fill the buffer");
+  fbm_expect_writer(FBM_COUNT_MAX, reads - FBM_COUNT_MAX, 1'b1, 1'b0, 1'b1, "buffer full");
+  fbm_expect_status(FBM_COUNT_MAX, 0, "buffer full");
+  fbm_clear_got();
+  fbm_read_buffer(fbm_base, FBM_COUNT_MAX);
+  void'(fbm_compare(3'b010, 1'b0));
+  fbm_check_bursts(FBM_COUNT_MAX);
+
+  // bit 0 clears the count, and the next entries go to the base again
+  u_axi_mem.forget_words(fbm_base, 4 * 16);
+  u_axi_mem.buffer_bursts = 0;
+  u_axi_mem.write_log.delete();
+  reg_write("FBM_CTRL", reg_put("FBM_CTRL.enable", 1));
+  fbm_expect_writer(0, 0, 1'b0, 1'b0, 1'b1, "after FBM_CTRL bit 0");
+  fbm_config_write(3'b100, FBM_MEMORY, 0);
+  fbm_count_run(3'b100, reads);
+  fbm_expect_writer(reads, 0, 1'b0, 1'b0, 1'b1, "after the clear");
+  fbm_clear_got();
+  fbm_read_buffer(fbm_base, reads);
+  void'(fbm_compare(3'b100, 1'b1));
+  fbm_check_bursts(reads);
+  ist_finish_checks();
+endtask
+
 // DISPATCH
 task automatic run_fbm_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
@@ -1063,6 +1363,10 @@ task automatic run_fbm_test(input string name, output bit found); /*verilator no
     "fbm_path": test_fbm_path();
     "fbm_default_table": test_fbm_default_table();
     "fbm_off": test_fbm_off();
+    "fbm_count_dropped": test_fbm_count_dropped();
+    "fbm_count_uploaded": test_fbm_count_uploaded();
+    "fbm_count_reset": test_fbm_count_reset();
+    "fbm_count_written": test_fbm_count_written();
     default: found = 1'b0;
   endcase
 endtask
