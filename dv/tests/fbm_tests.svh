@@ -1344,6 +1344,113 @@ task automatic test_fbm_count_written(); /*verilator no_inline_task*/
   ist_finish_checks();
 endtask
 
+// WRITE CHANNEL
+// A diagnosed March writes its entries while a sequence writes the results of
+// many short recorded scans, so that entry bursts queue behind result bursts
+// and their responses. FBM_WRITTEN is polled throughout.
+localparam int FBM_CHANNEL_SCANS = 40;
+localparam int FBM_CHANNEL_SHARED = 8;  // result bursts among the entry bursts, at least
+
+task automatic fbm_channel_run(input int aw_percent, input int w_percent, input int b_percent,
+                               input int latency_max, input string step); /*verilator no_inline_task*/
+  seg_array_t wvalues;
+  seg_array_t rvalues;
+  logic [31:0] word;
+  logic [31:0] status;
+  int none[$];
+  int end_command;
+  int total;
+  int shared;
+  longint first_entry;
+  longint last_entry;
+  longint give_up;
+  bit done;
+
+  fbm_axi_prepare();
+  u_axi_mem.aw_ready_percent = aw_percent;
+  u_axi_mem.w_ready_percent = w_percent;
+  u_axi_mem.b_valid_percent = b_percent;
+  u_axi_mem.write_latency_max = latency_max;
+  fbm_writer(32'h0012_0000, 512, 1'b1);
+  fbm_entry_okay_cycle.delete();
+  fbm_config_write(3'b001, FBM_MEMORY, 0);
+
+  ist_program_reset();
+  void'(ist_put_open('{ctrl_status_slot(0)}, 1'b0));
+  wvalues = zero_values();
+  wvalues[ctrl_status_slot(0)] = 1024'(1) << CTRL_START;
+  void'(ist_put_access(wvalues, 1'b0));
+  void'(ist_put_open(none, 1'b1));
+  repeat (FBM_CHANNEL_SCANS) void'(ist_put_access(zero_values(), 1'b1));
+  void'(ist_put_wait_done(1, 200_000));
+  end_command = ist_put_end();
+  tap_ir(IR_BYPASS);
+  repair_sync();
+  fbm_predict(0);
+  ist_load(32'h0013_0000, 32'h0014_0000);
+  ist_start();
+
+  // FBM_WRITTEN against the responses until the sequence is done
+  done = 1'b0;
+  give_up = bus_cycle + IST_WAIT_LIMIT;
+  while (!done && bus_cycle < give_up) begin
+    reg_read("FBM_WRITTEN", word);
+    fbm_check_written(int'(reg_get(word, "FBM_WRITTEN.entries")), apb_done_cycle, step);
+    reg_read("IST_STATUS", status);
+    done = reg_get(status, "IST_STATUS.busy") == 0 && reg_get(status, "IST_STATUS.done") == 1;
+  end
+  if (!done) tb_error($sformatf("%s: sequencer not done", step));
+  ist_check_end(0, end_command, ist_recorded_words);
+  foreach (ist_scans[i]) ist_scan_values(i, rvalues);
+
+  fbm_wait_idle(3'b001);
+  total = fbm_model_total(3'b001);
+  fbm_expect_writer(total, 0, 1'b0, 1'b0, 1'b1, step);
+  if (fbm_entry_okay_cycle.size() != total) begin
+    tb_error($sformatf("%s: %0d OKAY responses to entry bursts, %0d entries", step,
+                       fbm_entry_okay_cycle.size(), total));
+  end
+  fbm_clear_got();
+  fbm_read_buffer(fbm_base, total);
+  void'(fbm_compare(3'b001, 1'b1));
+  fbm_check_bursts(total);
+  fbm_expect_status(total, 0, step);
+
+  // the case needs result bursts among the entry bursts
+  first_entry = -1;
+  last_entry = -1;
+  foreach (u_axi_mem.write_log[i]) begin
+    if (!u_axi_mem.in_buffer(u_axi_mem.write_log[i].addr, u_axi_mem.write_log[i].len)) continue;
+    if (first_entry < 0) first_entry = u_axi_mem.write_log[i].cycle;
+    last_entry = u_axi_mem.write_log[i].cycle;
+  end
+  shared = 0;
+  foreach (u_axi_mem.write_log[i]) begin
+    if (!u_axi_mem.in_buffer(u_axi_mem.write_log[i].addr, u_axi_mem.write_log[i].len) &&
+        u_axi_mem.write_log[i].cycle > first_entry &&
+        u_axi_mem.write_log[i].cycle < last_entry) begin
+      shared++;
+    end
+  end
+  $display("%s: %0d entries, %0d result bursts among them", step, total, shared);
+  if (shared < FBM_CHANNEL_SHARED) begin
+    tb_error($sformatf("%s: %0d result bursts among the entries", step, shared));
+  end
+  ist_finish_checks();
+endtask
+
+task automatic test_fbm_mem_channel(); /*verilator no_inline_task*/
+  bira_init();
+  plan_enable[6] = 1'b1;
+  mem_fault(6, FAULT_IO, 0, 3, 1);
+  repair_configure(0);
+  fbm_channel_run(100, 100, 100, 1, "no wait");
+  fbm_channel_run(15, 100, 100, 3, "slow address");
+  fbm_channel_run(100, 15, 100, 3, "slow data");
+  fbm_channel_run(60, 60, 30, 16, "slow responses");
+  tap_ir(IR_BYPASS);
+endtask
+
 // DISPATCH
 task automatic run_fbm_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
@@ -1367,6 +1474,7 @@ task automatic run_fbm_test(input string name, output bit found); /*verilator no
     "fbm_count_uploaded": test_fbm_count_uploaded();
     "fbm_count_reset": test_fbm_count_reset();
     "fbm_count_written": test_fbm_count_written();
+    "fbm_mem_channel": test_fbm_mem_channel();
     default: found = 1'b0;
   endcase
 endtask
