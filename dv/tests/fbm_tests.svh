@@ -831,11 +831,14 @@ endtask
 // RESETS
 // i_trst_n in mid-upload changes nothing. i_rst_n cuts the entry off, and
 // the unit, the writer's registers and the pins are back at reset from the
-// first cycle after it.
+// first cycle after it. The writer then counts the next March's entries from
+// 0, dropped while disabled and written once enabled.
 task automatic test_fbm_resets(); /*verilator no_inline_task*/
   logic [31:0] word;
   logic [1023:0] status;
   int words_after;
+  int writes;
+  int total;
   bira_init();
   plan_enable[2] = 1'b1;
   mem_fault(2, FAULT_IO, 0, 6, 1);
@@ -895,6 +898,28 @@ task automatic test_fbm_resets(); /*verilator no_inline_task*/
   net_chain_locked = 1'b0;
   mem_wait_ready();
   fbm_expect_status(0, 0, "after the reset of the writer");
+
+  // The writer holds no entry after the reset. With FBM_CTRL never written
+  // since, it drops every entry of the next March, and once enabled it writes
+  // the next ones from the base.
+  writes = u_axi_mem.write_log.size();
+  bira_init();
+  plan_enable[2] = 1'b1;
+  mem_fault(2, FAULT_IO, 0, 6, 1);
+  repair_configure(0);
+  fbm_config_write(3'b001, FBM_MEMORY, 0);
+  fbm_count_run(3'b001, total);
+  fbm_expect_writer(0, total, 1'b0, 1'b0, 1'b0, "first March after the reset");
+  fbm_expect_status(total, 0, "first March after the reset");
+  if (u_axi_mem.write_log.size() != writes) tb_error("AXI writes by the writer after the reset");
+  fbm_writer(32'h000E_8000, 256, 1'b1);
+  fbm_config_write(3'b001, FBM_MEMORY, 0);
+  fbm_count_run(3'b001, total);
+  fbm_expect_writer(total, 0, 1'b0, 1'b0, 1'b1, "second March after the reset");
+  fbm_clear_got();
+  fbm_read_buffer(fbm_base, total);
+  void'(fbm_compare(3'b001, 1'b1));
+  fbm_expect_status(total, 0, "second March after the reset");
   ist_finish_checks();
 endtask
 
