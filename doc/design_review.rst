@@ -400,8 +400,10 @@ design. The fixes below are in the specification.
      - ``fbm_mem_limits`` (writer disabled, write error, full buffer),
        ``fbm_mem_lock`` (lock set, and the ``IST_EN`` = 0 build),
        ``fbm_mem_preempt`` (TAP preemption and WAIT_DONE timeout),
-       ``fbm_limit``: the March ends and the counts are right. The
-       ``fbm`` proof (the room bit low at most 23 cycles on the pins,
+       ``fbm_limit``, ``fbm_count_dropped``, ``fbm_count_uploaded`` and
+       ``fbm_count_reset`` (the counts at 65,535), ``fbm_resets`` (the
+       writer's counts after ``i_rst_n``): the March ends and the counts are
+       right. The ``fbm`` proof (the room bit low at most 23 cycles on the pins,
        unbounded) and the writer's wait check ``ist_diag_wait`` (depth 48).
    * - D2
      - high
@@ -412,7 +414,9 @@ design. The fixes below are in the specification.
      - A diagnosed controller's ``busy`` falls only once its last entry has
        left on the pins or has its write response.
      - ``fbm_keyon`` (last reads failing in several memories, slow write
-       responses, the buffer read as soon as the program is done)
+       responses, the buffer read as soon as the program is done),
+       ``fbm_mem_channel`` (entry bursts among result bursts under four
+       channel timings, ``FBM_WRITTEN`` against the responses)
    * - D3
      - high
      - Entries of 12 bytes at ``base + 12k`` put a 3-beat burst across every

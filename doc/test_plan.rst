@@ -111,9 +111,16 @@ Tests
        ``fbm_mem_preempt`` (a WAIT_DONE timeout, a TAP preemption and a
        result write error while the writer works), ``fbm_keyon``, ``fbm_limit`` (the limit reached in
        the cycle of a take, the count across Marches, limit 0),
-       ``fbm_resets``, ``fbm_path`` (the closed path and every slot against the
-       slot table, with ``lbist_path`` in the other builds), ``fbm_off``, ``fbm_default_table`` (rows above 255 and failing
-       bits above 31)
+       ``fbm_resets`` (``i_trst_n`` in mid-upload, ``i_rst_n`` on the pins
+       and while the writer works, then the next two Marches counted from 0
+       by a disabled and an enabled writer), ``fbm_path`` (the closed path
+       and every slot against the slot table, with ``lbist_path`` in the
+       other builds), ``fbm_off``, ``fbm_default_table`` (rows above 255 and
+       failing bits above 31), ``fbm_count_dropped``, ``fbm_count_uploaded``,
+       ``fbm_count_reset`` and ``fbm_count_written`` (the counts at 65,535,
+       below), ``fbm_mem_channel`` (entries written among the result bursts
+       of a sequence, with no wait, a slow address channel, a slow data
+       channel and slow responses, and ``FBM_WRITTEN`` polled throughout)
    * - Bus segments
      - ``seg_pins_two_sets`` (parallel mode from both pin pairs: pattern sets
        of different geometry, compare on and off, masks, fields ending in the
@@ -171,6 +178,42 @@ than 95 % stimulus and expected bits, when a pattern costs more than 8 words
 of overhead, or when the parallel set takes more than 55 % of the serial
 cycles. Gaps in a returned stream count as overhead. ``make seg-figures``
 runs both and prints the figures.
+
+The count tests drive every count of the fail-bitmap unit and the writer to
+65,535 and close the known issue that no test saturated them (Shikoku-PSN,
+Known issues, Diagnosis limits). Their March fails on every read: element 0
+writes 0, the fifteen others read it six times each, and I/O 0 of every
+enabled memory is stuck at 1. With 256 words a controller this gives 69,120
+failing reads in a March of about 24,000 cycles.
+
+- ``fbm_count_dropped`` sets limit 1, so up to three reads a cycle are
+  dropped and the count saturates in one March. It must stay at 65,535
+  through a second March, ``i_trst_n``, Test-Logic-Reset and writes of
+  ``FBM_CTRL``, and a configuration write must clear it and the limit's count.
+- ``fbm_count_uploaded`` sends every entry into the disabled writer, which
+  takes each at once, so ``uploaded`` and ``FBM_DROPPED`` saturate together.
+  Both must stay there through a second March, ``i_trst_n`` and a write of
+  ``FBM_CTRL`` with bit 0 clear. A configuration write must clear
+  ``uploaded`` alone and a write of ``FBM_CTRL`` with bit 0 set
+  ``FBM_DROPPED`` alone, and a short March must then be counted from 0 and
+  written from the base.
+- ``fbm_count_reset`` sets limit 65,535 and runs two Marches, which puts
+  ``uploaded``, ``dropped`` and ``FBM_DROPPED`` at 65,535 together. After
+  ``i_rst_n`` the three counts and the configuration must read 0 and every
+  writer register its reset value.
+- ``fbm_count_written`` fills a buffer of 65,535 entries from a 4K-word
+  memory of the default table. The rest must be dropped with ``overflow``,
+  and after a write of ``FBM_CTRL`` with bit 0 set the next entries must go
+  to the base. At about eight cycles an entry its first March takes about
+  550,000 cycles, so it runs in the long list, which CI leaves out.
+
+In every test of the fbm list that writes entries, the testbench follows the
+write channel at the ports. An entry burst offered before the response of the
+previous one fails the test, because the writer keeps at most one entry in
+flight. Every ``FBM_WRITTEN`` read in ``fbm_mem_channel`` must be at most the
+number of OKAY responses to entry bursts up to its cycle and at least the
+number up to 4 cycles before it.
+
 The scheduler tests also watch the ports. Each March group is counted with
 the weight of its enabled collars from two cycles before its first macro
 access (``o_mem_ce`` with ``o_mem_ready`` low) to one cycle after its last,
