@@ -11,7 +11,7 @@ smtbmc yices
 ! for file in shk_cfg_seg shk_cfg_status shk_mbc_arb shk_mbc_tag; do sed '/^  \/\/ ASSERTIONS$/,/^endmodule/{/^endmodule/!d}' $file.sv > cut_$file.sv; done
 ! sed -e '/^    \/\/ ASSERTIONS$/,/^  end/{/^  end/!d}' -e '/^  \/\/ ASSERTIONS$/,/^endmodule/{/^endmodule/!d}' shk_col.sv > cut_shk_col.sv
 ! test "$(cat cut_*.sv | grep -c 'assert property')" = 0
-read_slang --top fbm_tag_harness shk_pkg.sv cut_shk_cfg_seg.sv cut_shk_cfg_status.sv cut_shk_col.sv shk_mbc_encode.sv cut_shk_mbc_arb.sv cut_shk_mbc_tag.sv fbm_tag_harness.sv
+read_slang --top fbm_tag_harness shk_pkg.sv cut_shk_cfg_seg.sv cut_shk_cfg_status.sv cut_shk_col.sv shk_mbc_encode.sv cut_shk_mbc_arb.sv cut_shk_mbc_tag.sv hold_formal_pkg.sv fbm_tag_harness.sv
 prep -top fbm_tag_harness
 
 [files]
@@ -22,4 +22,5 @@ prep -top fbm_tag_harness
 ../rtl/shk_mbc_encode.sv
 ../rtl/shk_mbc_arb.sv
 ../rtl/shk_mbc_tag.sv
+hold_formal_pkg.sv
 fbm_tag_harness.sv

@@ -11,7 +11,7 @@ smtbmc yices
 ! for file in shk_ram_1r1w shk_cfg_seg shk_cfg_status shk_mbc_arb shk_bira_fifo; do sed '/^  \/\/ ASSERTIONS$/,/^endmodule/{/^endmodule/!d}' $file.sv > cut_$file.sv; done
 ! sed -e '/^    \/\/ ASSERTIONS$/,/^  end/{/^  end/!d}' -e '/^  \/\/ ASSERTIONS$/,/^endmodule/{/^endmodule/!d}' shk_col.sv > cut_shk_col.sv
 ! test "$(grep -c 'assert property' cut_shk_col.sv)" = 0
-read_slang --top hold_harness shk_pkg.sv cut_shk_ram_1r1w.sv cut_shk_cfg_seg.sv cut_shk_cfg_status.sv cut_shk_col.sv shk_mbc_encode.sv cut_shk_mbc_arb.sv cut_shk_bira_fifo.sv hold_harness.sv
+read_slang --top hold_harness shk_pkg.sv cut_shk_ram_1r1w.sv cut_shk_cfg_seg.sv cut_shk_cfg_status.sv cut_shk_col.sv shk_mbc_encode.sv cut_shk_mbc_arb.sv cut_shk_bira_fifo.sv hold_formal_pkg.sv hold_harness.sv
 prep -top hold_harness
 memory -nomap
 
@@ -24,4 +24,5 @@ memory -nomap
 ../rtl/shk_mbc_encode.sv
 ../rtl/shk_mbc_arb.sv
 ../rtl/shk_bira_fifo.sv
+hold_formal_pkg.sv
 hold_harness.sv
