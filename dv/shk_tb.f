@@ -10,5 +10,6 @@ checkers/rep_parse_check.sv
 checkers/rep_chain_check.sv
 checkers/hold_check.sv
 checkers/lbist_check.sv
+checkers/auth_model.sv
 checkers/auth_check.sv
 checkers/fbm_check.sv

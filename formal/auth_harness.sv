@@ -117,68 +117,51 @@ module auth_harness
   end
 
   // LOCK MODEL
-  lock_state_e state_r;
-  logic [1:0] failures_r;
-  logic fresh_r;  // a nonce was taken and is neither used nor discarded
-  logic [AGE_W-1:0] age_r;  // cycles since the nonce was taken, saturating
-  logic [AUTH_BLOCK_W-1:0] challenge_r;
+  lock_state_e model_state;
+  logic [1:0] model_failures;
+  logic fresh;
+  logic [AGE_W-1:0] age;
+  logic ready;
+  logic [AUTH_BLOCK_W-1:0] challenge;
   logic [AUTH_BLOCK_W-1:0] expected;
+  logic challenged;
+  logic matched;
   logic closed_prev_r;  // out of reset and not open in the last cycle
   logic out_prev_r;
   logic request_prev_r;
-  logic challenge_prev_r;
-  logic good_r;
 
-  logic update;
-  logic relock;
-  logic challenge;
-  logic verify;
-  logic ready;
-  logic good;
-  logic take;
-  logic discard;
-
-  assign update = auth_scan.update;
-  assign relock = i_auth_enable && ((update && command == AUTH_RELOCK) || i_apb_relock);
-  assign challenge = update && command == AUTH_CHALLENGE;
-  assign verify = i_auth_enable && update && command == AUTH_VERIFY && state_r != LOCK_OPEN;
-  assign ready = fresh_r && age_r >= AGE_READY;
-  assign good = verify && ready && state_r == LOCK_LOCKED && field == expected;
-  assign take = nonce_req && i_nonce_valid;
-  assign discard = challenge || relock;
+  /* verilator lint_off PINCONNECTEMPTY */
+  auth_model #(
+    .ROUNDS(ROUNDS),
+    .AGE_W(AGE_W)
+  ) u_model (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .i_auth_enable(i_auth_enable),
+    .i_update(auth_scan.update),
+    .i_command(command),
+    .i_field(field),
+    .i_apb_relock(i_apb_relock),
+    .i_nonce_req(nonce_req),
+    .i_nonce_valid(i_nonce_valid),
+    .i_nonce(i_nonce),
+    .i_expected(expected),
+    .o_state(model_state),
+    .o_failures(model_failures),
+    .o_fresh(fresh),
+    .o_age(age),
+    .o_ready(ready),
+    .o_load(),
+    .o_challenge(challenge),
+    .o_challenged(challenged),
+    .o_matched(matched)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk) begin
     closed_prev_r <= i_rst_n && !open;
     out_prev_r <= i_rst_n && status.state == LOCK_OUT;
     request_prev_r <= i_rst_n && nonce_req;
-    challenge_prev_r <= i_rst_n && challenge;
-    good_r <= i_rst_n && good && !relock;
-    if (!i_rst_n) begin
-      state_r <= i_auth_enable ? LOCK_LOCKED : LOCK_OPEN;
-      failures_r <= '0;
-      fresh_r <= 1'b0;
-      age_r <= '0;
-    end else begin
-      if (relock) begin
-        if (state_r == LOCK_OPEN) state_r <= LOCK_LOCKED;
-      end else if (good) begin
-        state_r <= LOCK_OPEN;
-        failures_r <= '0;
-      end else if (verify) begin
-        if (failures_r != 2'd3) failures_r <= failures_r + 2'd1;
-        if (failures_r >= 2'd2) state_r <= LOCK_OUT;
-      end
-
-      if (take && !discard) begin
-        fresh_r <= 1'b1;
-        age_r <= AGE_W'(1);
-      end else if (discard || (verify && ready)) begin
-        fresh_r <= 1'b0;
-      end else if (age_r != '1) begin
-        age_r <= age_r + 1'b1;
-      end
-    end
-    if (take && !discard) challenge_r <= i_nonce;
   end
 
   // REFERENCE CIPHER
@@ -186,7 +169,7 @@ module auth_harness
   logic [ROUNDS:0][AUTH_BLOCK_W-1:0] reference_state;
   logic [ROUNDS:0][AUTH_KEY_W-1:0] reference_key;
 
-  assign reference_state[0] = challenge_r;
+  assign reference_state[0] = challenge;
   assign reference_key[0] = i_auth_key;
 
   for (genvar i = 0; i < ROUNDS; i++) begin : g_round
@@ -205,7 +188,7 @@ module auth_harness
   logic [AUTH_BLOCK_W-1:0] cipher_state;
   logic [AUTH_KEY_W-1:0] cipher_key;
 
-  assign running = fresh_r && age_r < AGE_READY;
+  assign running = fresh && age < AGE_READY;
   assign round = AGE_W'(u_auth.u_present.round_r);
   assign cipher_state = u_auth.u_present.state_r;
   assign cipher_key = u_auth.u_present.key_r;
@@ -214,15 +197,15 @@ module auth_harness
   always_ff @(posedge clk) begin
     if (started_r && i_rst_n) begin
       // lock state against the model
-      a_state : assert (status.state == state_r);
-      a_failures : assert (status.failures == failures_r);
+      a_state : assert (status.state == model_state);
+      a_failures : assert (status.failures == model_failures);
       a_ready : assert (status.ready == ready);
       a_open : assert (open == (status.state == LOCK_OPEN));
       a_disabled_open : assert (i_auth_enable || open);
 
       // the lock opens only on a good response to a fresh challenge
-      a_opened_by_match : assert (!(open && closed_prev_r) || good_r);
-      a_match_opens : assert (!good_r || open);
+      a_opened_by_match : assert (!(open && closed_prev_r) || matched);
+      a_match_opens : assert (!matched || open);
 
       // three failures lock out for good
       a_out_at_three : assert ((status.state == LOCK_OUT) == (status.failures == 2'd3));
@@ -234,14 +217,14 @@ module auth_harness
       a_reopened_no_pinbus : assert (!(open && closed_prev_r) || !pinbus_en);
 
       // nonce request only after a new-challenge command
-      a_request_rise : assert (!nonce_req || request_prev_r || challenge_prev_r);
+      a_request_rise : assert (!nonce_req || request_prev_r || challenged);
 
       // cipher invariants
-      h_request : assert (!(nonce_req && fresh_r));
-      h_round : assert (round == (running ? age_r : '0));
+      h_request : assert (!(nonce_req && fresh));
+      h_round : assert (round == (running ? age : '0));
       if (running) begin
-        h_state : assert (cipher_state == reference_state[age_r-1'b1]);
-        h_key : assert (cipher_key == reference_key[age_r-1'b1]);
+        h_state : assert (cipher_state == reference_state[age-1'b1]);
+        h_key : assert (cipher_key == reference_key[age-1'b1]);
       end
       if (ready) begin
         h_result : assert (cipher_state == expected);

@@ -23,7 +23,6 @@ module auth_check
 );
 
   localparam int unsigned AGE_W = 6;
-  localparam logic [AGE_W-1:0] AGE_READY = AGE_W'(AUTH_ROUNDS + 2);
 
   localparam logic [15:0][3:0] SBOX = {
     4'h2, 4'h1, 4'h7, 4'h4, 4'h8, 4'hF, 4'hE, 4'h3,
@@ -98,73 +97,59 @@ module auth_check
     assign field = g_auth.u_auth.field_r;
 
     // LOCK MODEL
-    lock_state_e state_r;
-    logic [1:0] failures_r;
-    logic fresh_r;  // a nonce was taken and is neither used nor discarded
-    logic [AGE_W-1:0] age_r;
+    lock_state_e model_state;
+    logic [1:0] model_failures;
+    logic ready;
+    logic load;
     logic [AUTH_BLOCK_W-1:0] expected_r;
     logic out_prev_r;
     logic request_prev_r;
-    logic challenge_prev_r;
-    logic good_r;
-    logic relock;
-    logic challenge;
-    logic verify;
-    logic ready;
-    logic good;
-    logic take;
-    logic discard;
+    logic challenged;
+    logic matched;
 
-    assign relock = i_auth_enable && ((auth_scan.update && command == AUTH_RELOCK) || auth_relock);
-    assign challenge = auth_scan.update && command == AUTH_CHALLENGE;
-    assign verify = i_auth_enable && auth_scan.update && command == AUTH_VERIFY &&
-        state_r != LOCK_OPEN;
-    assign ready = fresh_r && age_r >= AGE_READY;
-    assign good = verify && ready && state_r == LOCK_LOCKED && field == expected_r;
-    assign take = o_auth_nonce_req && i_auth_nonce_valid;
-    assign discard = challenge || relock;
+    /* verilator lint_off PINCONNECTEMPTY */
+    auth_model #(
+      .ROUNDS(AUTH_ROUNDS),
+      .AGE_W(AGE_W)
+    ) u_model (
+      .clk(clk),
+      .i_rst_n(i_rst_n),
+      .i_auth_enable(i_auth_enable),
+      .i_update(auth_scan.update),
+      .i_command(command),
+      .i_field(field),
+      .i_apb_relock(auth_relock),
+      .i_nonce_req(o_auth_nonce_req),
+      .i_nonce_valid(i_auth_nonce_valid),
+      .i_nonce(i_auth_nonce),
+      .i_expected(expected_r),
+      .o_state(model_state),
+      .o_failures(model_failures),
+      .o_fresh(),
+      .o_age(),
+      .o_ready(ready),
+      .o_load(load),
+      .o_challenge(),
+      .o_challenged(challenged),
+      .o_matched(matched)
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
 
     always_ff @(posedge clk) begin
       out_prev_r <= i_rst_n && auth_status.state == LOCK_OUT;
       request_prev_r <= i_rst_n && o_auth_nonce_req;
-      challenge_prev_r <= i_rst_n && challenge;
-      good_r <= i_rst_n && good && !relock;
-      if (!i_rst_n) begin
-        state_r <= i_auth_enable ? LOCK_LOCKED : LOCK_OPEN;
-        failures_r <= '0;
-        fresh_r <= 1'b0;
-        age_r <= '0;
-      end else begin
-        if (relock) begin
-          if (state_r == LOCK_OPEN) state_r <= LOCK_LOCKED;
-        end else if (good) begin
-          state_r <= LOCK_OPEN;
-          failures_r <= '0;
-        end else if (verify) begin
-          if (failures_r != 2'd3) failures_r <= failures_r + 2'd1;
-          if (failures_r >= 2'd2) state_r <= LOCK_OUT;
-        end
-
-        if (take && !discard) begin
-          fresh_r <= 1'b1;
-          age_r <= AGE_W'(1);
-        end else if (discard || (verify && ready)) begin
-          fresh_r <= 1'b0;
-        end else if (age_r != '1) begin
-          age_r <= age_r + 1'b1;
-        end
-      end
-      if (take && !discard) expected_r <= encrypt(i_auth_nonce, i_auth_key);
+      if (load) expected_r <= encrypt(i_auth_nonce, i_auth_key);
     end
 
     a_state : assert property (@(posedge clk) disable iff (!i_rst_n)
-      auth_status.state == state_r)
-    else $error("lock: state %0d, expected %0d", $sampled(auth_status.state), $sampled(state_r));
+      auth_status.state == model_state)
+    else $error("lock: state %0d, expected %0d", $sampled(auth_status.state),
+                $sampled(model_state));
 
     a_failures : assert property (@(posedge clk) disable iff (!i_rst_n)
-      auth_status.failures == failures_r)
+      auth_status.failures == model_failures)
     else $error("lock: failures %0d, expected %0d", $sampled(auth_status.failures),
-                $sampled(failures_r));
+                $sampled(model_failures));
 
     a_ready : assert property (@(posedge clk) disable iff (!i_rst_n) auth_status.ready == ready)
     else $error("lock: ready %0b, expected %0b", $sampled(auth_status.ready), $sampled(ready));
@@ -178,10 +163,10 @@ module auth_check
     else $error("lock: closed with the lock disabled");
 
     a_opened_by_match : assert property (@(posedge clk) disable iff (!i_rst_n)
-      auth_open && closed_prev_r |-> good_r)
+      auth_open && closed_prev_r |-> matched)
     else $error("lock: opened without a matching response to a fresh challenge");
 
-    a_match_opens : assert property (@(posedge clk) disable iff (!i_rst_n) good_r |-> auth_open)
+    a_match_opens : assert property (@(posedge clk) disable iff (!i_rst_n) matched |-> auth_open)
     else $error("lock: a matching response did not open the lock");
 
     a_out_at_three : assert property (@(posedge clk) disable iff (!i_rst_n)
@@ -194,7 +179,7 @@ module auth_check
     else $error("lock: left the locked-out state without a reset");
 
     a_request_rise : assert property (@(posedge clk) disable iff (!i_rst_n)
-      o_auth_nonce_req && !request_prev_r |-> challenge_prev_r)
+      o_auth_nonce_req && !request_prev_r |-> challenged)
     else $error("lock: nonce requested without a new-challenge command");
 
     c_opened : cover property (@(posedge clk) disable iff (!i_rst_n) auth_open && closed_prev_r);
