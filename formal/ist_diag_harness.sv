@@ -2,7 +2,7 @@
 module ist_diag_harness
   import shk_pkg::*;
 #(
-  parameter  bit CHECK_WAIT = 1'b0,  // the wait bound, checked to a depth past it
+  parameter  bit CHECK_WAIT = 1'b0,  // the wait in cycles, with a subordinate that stalls briefly
   localparam int unsigned BEATS = 4,
   localparam int unsigned COUNT_W = 3,
   localparam int unsigned BASE_W = AXI_ADDR_W - 4
@@ -27,11 +27,12 @@ module ist_diag_harness
 );
 
   // BOUNDS
-  // The subordinate stalls an address or a beat at most STALL cycles and answers a complete
-  // burst within ANSWER cycles. An entry is then taken within WAIT_BOUND cycles.
+  // With CHECK_WAIT the subordinate stalls an address or a beat at most STALL cycles and
+  // answers a complete burst within ANSWER cycles, and no entry is then refused WAIT_BOUND
+  // cycles in a row. Without it the subordinate stalls and answers freely.
   localparam int unsigned STALL = 1;
   localparam int unsigned ANSWER = 2;
-  localparam int unsigned WAIT_BOUND = 26;
+  localparam int unsigned WAIT_BOUND = 24;  // 23 is reached
   localparam int unsigned RESULT_RESPONSES = 3;
   localparam int unsigned QUEUE_DEPTH = 4;
 
@@ -241,12 +242,14 @@ module ist_diag_harness
   end
 
   always_comb begin
-    assume (32'(aw_stall_r) <= STALL);
-    assume (32'(w_stall_r) <= STALL);
-    assume (32'(answer_wait_r) <= ANSWER);
-    if (32'(aw_stall_r) == STALL) assume (!awvalid || i_awready);
-    if (32'(w_stall_r) == STALL) assume (!wvalid || i_wready);
-    if (32'(answer_wait_r) == ANSWER) assume (!complete || i_answer);
+    if (CHECK_WAIT) begin
+      assume (32'(aw_stall_r) <= STALL);
+      assume (32'(w_stall_r) <= STALL);
+      assume (32'(answer_wait_r) <= ANSWER);
+      if (32'(aw_stall_r) == STALL) assume (!awvalid || i_awready);
+      if (32'(w_stall_r) == STALL) assume (!wvalid || i_wready);
+      if (32'(answer_wait_r) == ANSWER) assume (!complete || i_answer);
+    end
   end
 
   // ENTRY BURSTS SEEN ON THE CHANNEL
@@ -300,9 +303,46 @@ module ist_diag_harness
     end
   end
 
+  // ENTRY WAIT
+  // An entry's wait for the channel starts once no earlier entry burst waits for its response,
+  // and ends when the writer takes the entry.
+  logic window;
+  logic waiting;
+  logic window_r;
+  logic result_end;
+  logic idle;
+  logic [1:0] result_ends_r;  // result bursts ended in this wait
+  logic [1:0] idle_r;  // cycles of this wait with the channel idle
+
+  assign window = window_r | (i_valid & (owner_r == '0));
+  assign waiting = window & ~take;
+  assign result_end = result_busy & (~result_awvalid_r | result_aw_done)
+      & (~result_wvalid_r | (result_w_done & result_wlast));
+  assign idle = ~awvalid & ~wvalid;
+
+  always_ff @(posedge clk) begin
+    if (!i_rst_n) begin
+      window_r <= 1'b0;
+      result_ends_r <= '0;
+      idle_r <= '0;
+    end else begin
+      window_r <= waiting;
+      result_ends_r <= waiting ? result_ends_r + 2'(result_end) : '0;
+      idle_r <= waiting ? idle_r + 2'(idle) : '0;
+    end
+  end
+
   // PROPERTIES
   always_ff @(posedge clk) begin
     if (i_rst_n && started_r) begin
+      // an entry waits for the response of at most one earlier entry burst, and then for at
+      // most one result burst and its own burst, with the channel idle in one cycle at most
+      if (i_valid && !window) assert (owner_r != '0 && (owner_r & (owner_r - 1'b1)) == '0);
+      if (waiting) begin
+        assert (32'(result_ends_r) + 32'(result_end) <= 1);
+        assert (32'(idle_r) + 32'(idle) <= 1);
+      end
+
       // every entry write is exactly the held entry, beat k being bits 32k+31:32k
       if (entry_beat) begin
         assert (i_valid && wdata == i_entry[entry_beat_r] && wlast == (entry_beat_r == 2'd3));
@@ -390,6 +430,22 @@ module ist_diag_harness
         assert (addresses_r == lasts_r);
       end
       assert (32'(result_open_r) <= RESULT_RESPONSES);
+
+      // a free subordinate can stall any state, so induction also needs these
+      if (result_awvalid_r) assert (32'(result_open_r) < RESULT_RESPONSES);
+      if (u_diag.grant_r) begin
+        assert ((u_diag.aw_left_r || u_diag.w_left_r)
+                && u_diag.last_diag_r == u_diag.owner_diag_r);
+      end
+      assert (window_r == u_diag.active_r);
+      if (u_diag.active_r && !u_diag.diag_awvalid_r) begin
+        assert (u_diag.answer_wait_r && owner_r == QUEUE_DEPTH'(1) << (addresses_r - 1'b1));
+      end
+      if (u_diag.active_r) assert (written_r < size_r);
+      if (!u_diag.diag_wvalid_r) assert (u_diag.beat_r == '0);
+      if (u_diag.active_r && result_ends_r != '0 && u_diag.diag_awvalid_r) begin
+        assert (u_diag.grant_r ? u_diag.owner_diag_r : !u_diag.last_diag_r);
+      end
     end
   end
 

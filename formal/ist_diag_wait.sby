@@ -1,9 +1,8 @@
 [options]
-mode bmc
-depth 48
+mode prove
 
 [engines]
-smtbmc bitwuzla
+abc pdr
 
 [script]
 # The proof takes no implications, so the concurrent assertions are cut from the copy.
