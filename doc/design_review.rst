@@ -402,7 +402,7 @@ design. The fixes below are in the specification.
        ``fbm_mem_preempt`` (TAP preemption and WAIT_DONE timeout),
        ``fbm_limit``: the March ends and the counts are right. The
        ``fbm`` proof (the room bit low at most 23 cycles on the pins,
-       unbounded) and the writer's wait check ``ist_diag_wait`` (depth 48).
+       unbounded) and the writer's wait proof ``ist_diag_wait`` (unbounded).
    * - D2
      - high
      - A key-on program waited for a diagnosed controller with WAIT_DONE and

@@ -231,11 +231,14 @@ states its depth.
   ``k`` being bits ``32k+31:32k``, to ``FBM_BASE + 16 * FBM_WRITTEN`` below
   ``FBM_SIZE``. Each response reaches the burst it answers, at most one entry
   write is in flight, and every entry taken counts once, as written or as
-  dropped for a reason the specification gives (unbounded, against result
-  bursts of one to four beats with three unanswered and a subordinate that
-  stalls and answers freely). With the subordinate stalling an address or a
-  beat at most one cycle and answering within two, no entry waits 26 cycles
-  (depth 48).
+  dropped for a reason the specification gives. An offered entry waits for
+  the response of at most one earlier entry burst. From then until the writer
+  takes it, the channel carries at most one result burst before the entry's
+  own and is idle in one cycle at most (unbounded, against result bursts of
+  one to four beats with three unanswered and a subordinate that stalls and
+  answers freely). With the subordinate stalling an address or a beat at
+  most one cycle and answering within two, no entry is refused 24 cycles in a
+  row (unbounded). The same proof fails at 23 cycles, so the bound is tight.
 - Every failing read that a controller takes reaches the arbiter's output
   with its slot, row, failing bits, element, operation and column, at read
   latency 1 and 2 and across holds (unbounded, three collars). Its cover run
@@ -265,12 +268,13 @@ that are bound into the top testbench: the node's stimulus order
 of the fuse words read (``rep_chain_check``), every failing read reaching
 the fault FIFO once and in order through the hold (``hold_check``), the
 logic BIST's loads, captures, window, overrun bits, scan-in and MISRs against
-each accepted start (``lbist_check``), the lock against a model of its
-states with its own PRESENT-128, with the TAP's gating (``auth_check``), and
-each controller's entries leaving the fail-bitmap unit once and in order with
-their tags (``fbm_check``). The scheduler's and the pipe's properties are
-assertions in their RTL. The gate
-netlist runs leave the checkers out.
+each accepted start (``lbist_check``), the lock against the model of its
+states that its proof also uses (``auth_model``), with its own PRESENT-128
+and the TAP's gating (``auth_check``), and each controller's entries leaving
+the fail-bitmap unit once and in order with their tags (``fbm_check``). The
+scheduler's and the pipe's properties are assertions in their RTL. The
+diagnosis writer's wait bounds are proved only, with no assertion in the
+simulator. The gate netlist runs leave the checkers out.
 
 Coverage
 --------

@@ -205,12 +205,13 @@ its slot, row, bits, element, operation and column at read latency 1 and 2,
 that the fail-bitmap unit sends each controller's entries once and in order
 and keeps a controller's room bit low for at most 23 cycles on the pins, that
 the diagnosis writer and the result writer share the write channel burst by
-burst with every entry counted once, that the scheduler's total never exceeds
-the budget, every weight is released once and grants follow arrival order
-within their bound, and that in parallel mode every word of a pin pair or
-lane reaches its own segment only. All but the node proof and the writer's
-wait check (depth 48) are unbounded. The same properties run in every `make test` as
-concurrent assertions, in the RTL or in the checkers of `dv/checkers`.
+burst with every entry counted once and no entry waiting for more than one
+result burst, that the scheduler's total never exceeds the budget, every
+weight is released once and grants follow arrival order within their bound,
+and that in parallel mode every word of a pin pair or lane reaches its own
+segment only. All but the node proof are unbounded. Apart from the writer's
+wait, the same properties run in every `make test` as concurrent assertions,
+in the RTL or in the checkers of `dv/checkers`.
 
 `make synth` reports the hold loop (from `i_mem_rdata` through compare, grant
 and hold to `o_mem_ce`) at 0.875 ns of slack by its estimate, and the worst
@@ -320,12 +321,18 @@ Against the architecture's estimates (not targets), `make synth` reports:
   the slot that is locked in the one-segment build, so they are closed by
   equivalence proofs rather than by tests.
 - **Diagnosis limits.** The hold bound of the memory target is stated in
-  writer transactions, not cycles. The writer's wait is checked only to depth
-  48 against a subordinate that stalls at most one cycle and answers within
-  two, where no entry waits 26 cycles, and a count by hand puts the worst case
-  near 30 cycles. No test saturates the uploaded or dropped counts at 65,535,
-  or changes the fail-bitmap configuration while a diagnosed controller is
-  busy, which the specification does not allow.
+  writer transactions, not cycles. The writer's proof (`ist_diag`) shows its
+  part of it against a subordinate that stalls and answers freely: an offered
+  entry waits for the response of at most one earlier entry, and then for at
+  most one result burst before its own. A bound in cycles is proved
+  (`ist_diag_wait`) only against a subordinate that stalls an address or a
+  beat at most one cycle and answers within two. There no entry is refused 24
+  cycles in a row, and the same proof with a bound of 23 fails. Neither bound
+  has an assertion in simulation. The fail-bitmap proof bounds the room bit
+  on the pins only, so that a failing read waits for at most three more
+  entries of the writer is not proved. No test saturates the uploaded or
+  dropped counts at 65,535, or changes the fail-bitmap configuration while a
+  diagnosed controller is busy, which the specification does not allow.
 - **Scheduler limits.** The scheduler's proof assumes that the requesters keep
   their protocol (a request held until its grant, configuration unchanged
   while anything waits), which the controllers' and the logic BIST's own
