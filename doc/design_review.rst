@@ -404,7 +404,7 @@ design. The fixes below are in the specification.
        ``fbm_count_reset`` (the counts at 65,535), ``fbm_resets`` (the
        writer's counts after ``i_rst_n``): the March ends and the counts are
        right. The ``fbm`` proof (the room bit low at most 23 cycles on the pins,
-       unbounded) and the writer's wait check ``ist_diag_wait`` (depth 48).
+       unbounded) and the writer's wait proof ``ist_diag_wait`` (unbounded).
    * - D2
      - high
      - A key-on program waited for a diagnosed controller with WAIT_DONE and

@@ -37,7 +37,7 @@ proofs=(
   "fbm unbounded"
   "fbm_cover depth 44"
   "ist_diag unbounded"
-  "ist_diag_wait depth 48"
+  "ist_diag_wait unbounded"
   "mutant_m047 unbounded"
   "mutant_m049 unbounded"
 )
