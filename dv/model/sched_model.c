@@ -15,6 +15,7 @@
 typedef struct {
   int weight;
   int hold; /* cycles from the grant to the drop of the running bit, -1 for never */
+  long long release; /* cycle of the drop when it is known apart from the grant */
   long long request;
   long long grant;
   long long drop;
@@ -154,8 +155,17 @@ int sched_plan_job(int requester, int weight, int hold) {
   if (r->jobs >= SCHED_JOBS || (requester == SCHED_LBIST && r->jobs >= 1)) return -1;
   r->job[r->jobs].weight = weight;
   r->job[r->jobs].hold = hold;
+  r->job[r->jobs].release = SCHED_NONE;
   r->jobs++;
   return r->jobs - 1;
+}
+
+/* A March group whose drop is known from its last macro access, whatever
+ * cycle it is granted in. */
+int sched_plan_job_drop(int requester, int weight, long long drop) {
+  int j = sched_plan_job(requester, weight, 0);
+  if (j >= 0) requesters[requester].job[j].release = drop;
+  return j;
 }
 
 void sched_plan_request(int requester, long long cycle) {
@@ -183,8 +193,10 @@ static void grant(int q, int j, long long cycle) {
   requester_t *r = &requesters[q];
   job_t *job = &r->job[j];
   job->grant = cycle;
-  if (job->hold >= 0) job->drop = cycle + job->hold;
-  if (q != SCHED_LBIST && job->hold >= 0 && j + 1 < r->jobs) r->job[j + 1].request = job->drop - 1;
+  if (job->release != SCHED_NONE) job->drop = job->release;
+  else if (job->hold >= 0) job->drop = cycle + job->hold;
+  if (q != SCHED_LBIST && job->drop != SCHED_NONE && j + 1 < r->jobs)
+    r->job[j + 1].request = job->drop - 1;
   grants[grant_count].requester = q;
   grants[grant_count].job = j;
   grant_count++;

@@ -30,6 +30,11 @@ import "DPI-C" function int sched_plan_job(
   input int weight,
   input int hold
 );
+import "DPI-C" function int sched_plan_job_drop(
+  input int requester,
+  input int weight,
+  input longint drop
+);
 import "DPI-C" function void sched_plan_request(
   input int requester,
   input longint cycle
@@ -147,10 +152,15 @@ function automatic void sched_plan_reset(); /*verilator no_inline_task*/
 endfunction
 
 // PORT MONITOR
-// A granted group is counted from the cycle after its grant, two before its
-// first macro access, to its release, one after its last access. A logic BIST
-// run is counted from its first to its last shift. Both lie inside the
-// scheduler's own count, so their sum must stay within the budget.
+// A granted group is counted from the cycle before its first macro access to
+// the cycle after its last one, and a logic BIST run from its first to its
+// last shift. Both lie inside the scheduler's own count, so their sum must
+// stay within the budget.
+//
+// A group's first access comes two cycles after its grant unless the fault
+// FIFO pauses the controller first. That needs a full FIFO, so it can only
+// happen once the earlier groups of the run have made FIFO_DEPTH records.
+// The grant of such a group is not taken from the ports, only bounded.
 bit sm_on = 1'b0;
 bit sm_collar_on[MEMORIES];
 int sm_collar_group[MEMORIES];
@@ -159,8 +169,25 @@ longint sm_first[CONTROLLERS][8];
 longint sm_last[CONTROLLERS][8];
 longint sm_lb_first;
 longint sm_lb_last;
+int sm_records_before[CONTROLLERS][8];  // records of the run's earlier groups
 int sm_max_weight;
 int sm_heavy_waits;
+
+function automatic void sm_count_records(int c); /*verilator no_inline_task*/
+  int sum;
+  sum = 0;
+  for (int g = 0; g < 8; g++) begin
+    sm_records_before[c][g] = sum;
+    for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+      int m = SLOTS_PER_CONTROLLER * c + j;
+      if (sm_collar_on[m] && sm_collar_group[m] == g) sum += march_record_count(m);
+    end
+  end
+endfunction
+
+function automatic bit sm_grant_seen(int c, int g); /*verilator no_inline_task*/
+  return sm_records_before[c][g] < FIFO_DEPTH;
+endfunction
 
 function automatic void sched_monitor_begin(logic [NUM_NODES-1:0] cores); /*verilator no_inline_task*/
   for (int m = 0; m < MEMORIES; m++) begin
@@ -172,6 +199,7 @@ function automatic void sched_monitor_begin(logic [NUM_NODES-1:0] cores); /*veri
       sm_first[c][g] = -1;
       sm_last[c][g]  = -1;
     end
+    sm_count_records(c);
   end
   sm_cores = cores;
   sm_lb_first = -1;
@@ -200,8 +228,9 @@ always @(posedge clk) begin : sched_monitor
   end
 end
 
-// Observed grant cycles: two before a group's first access, one before a
-// run's first shift, -1 when none was seen
+// Grant cycles from the ports: two before a group's first access (at the
+// latest, see sm_grant_seen), one before a run's first shift, -1 when none
+// was seen
 function automatic longint sm_group_grant(int c, int g); /*verilator no_inline_task*/
   return sm_first[c][g] < 0 ? -1 : sm_first[c][g] - 2;
 endfunction
@@ -231,7 +260,7 @@ function automatic void sm_requests(logic [3:0] started, longint first_request,
     for (int g = 0; g < 8; g++) begin
       if (!sm_collar_used(c, g)) continue;
       requests.push_back('{c, g, previous_last < 0 ? first_request : previous_last + 1,
-                         sm_group_grant(c, g), sm_group_weight(c, g)});
+                         sm_grant_seen(c, g) ? sm_group_grant(c, g) : -1, sm_group_weight(c, g)});
       if (sm_last[c][g] < 0) break;
       previous_last = sm_last[c][g];
     end
@@ -347,14 +376,18 @@ function automatic void sched_monitor_order(string label, logic [3:0] started,
       end
     end
   end
-  // the progress bound: with every grant released within D cycles, a
-  // request is granted within 3 D + 1 cycles
+  // The progress bound: with every grant released within D cycles, a
+  // request is granted within 3 D + 1 cycles. A group whose grant the ports
+  // do not give counts from the cycle after its request.
   hold = sm_lb_first < 0 ? 0 : sm_lb_last - sm_lb_first + 2;
-  for (int c = 0; c < CONTROLLERS; c++) begin
-    for (int g = 0; g < 8; g++) begin
-      if (sm_last[c][g] >= 0 && sm_last[c][g] - sm_first[c][g] + 4 > hold) begin
-        hold = sm_last[c][g] - sm_first[c][g] + 4;
-      end
+  foreach (requests[i]) begin
+    a = requests[i];
+    if (a.requester == SCHED_LBIST || sm_last[a.requester][a.group] < 0) continue;
+    if (a.grant >= 0 && sm_last[a.requester][a.group] + 2 - a.grant > hold) begin
+      hold = sm_last[a.requester][a.group] + 2 - a.grant;
+    end
+    if (a.grant < 0 && sm_last[a.requester][a.group] + 1 - a.request > hold) begin
+      hold = sm_last[a.requester][a.group] + 1 - a.request;
     end
   end
   foreach (requests[i]) begin
@@ -392,14 +425,14 @@ function automatic longint sched_derive_update(logic [3:0] started); /*verilator
 endfunction
 
 // MODEL COMPARISON
-// The model gets the starts, the weights and how long each grant was held,
-// from the ports for a group and from the logic BIST model for a run, and
-// gives every grant cycle. A group that never ended holds its grant.
+// The model gets the starts, the weights and the releases, two cycles after
+// a group's last access and from the logic BIST model for a run, and gives
+// every grant cycle. A group that never ended holds its grant.
 function automatic void sched_compare_model(string label, logic [3:0] started, longint update,
                                             longint cancel = -1); /*verilator no_inline_task*/
   int jobs[CONTROLLERS][8];
-  int hold;
   int errors;
+  int bounded;
   longint limit;
   longint expected;
   longint seen;
@@ -416,8 +449,8 @@ function automatic void sched_compare_model(string label, logic [3:0] started, l
     for (int g = 0; g < 8; g++) begin
       jobs[c][g] = -1;
       if (!sm_collar_used(c, g)) continue;
-      hold = sm_last[c][g] < 0 ? -1 : int'(sm_last[c][g] - sm_first[c][g]) + 4;
-      jobs[c][g] = sched_plan_job(c, sched_group_weight(c, g), hold);
+      if (sm_last[c][g] < 0) jobs[c][g] = sched_plan_job(c, sched_group_weight(c, g), -1);
+      else jobs[c][g] = sched_plan_job_drop(c, sched_group_weight(c, g), sm_last[c][g] + 2);
       if (sm_last[c][g] + 200 > limit) limit = sm_last[c][g] + 200;
     end
   end
@@ -434,14 +467,28 @@ function automatic void sched_compare_model(string label, logic [3:0] started, l
   end
   void'(sched_plan_run(limit));
 
-  errors = 0;
+  errors  = 0;
+  bounded = 0;
   for (int c = 0; c < CONTROLLERS; c++) begin
     if (!started[c]) continue;
     for (int g = 0; g < 8; g++) begin
       if (jobs[c][g] < 0) continue;
       expected = sched_grant_cycle(c, jobs[c][g]);
       seen = sm_group_grant(c, g);
-      if (expected != seen) begin
+      if (!sm_grant_seen(c, g)) begin
+        bounded++;
+        if (expected < 0 || seen < expected) begin
+          errors++;
+          tb_error($sformatf(
+                   "%s: controller %0d group %0d first accessed in cycle %0d, the model grants in %0d",
+                   label,
+                   c,
+                   g,
+                   sm_first[c][g],
+                   expected
+                   ));
+        end
+      end else if (expected != seen) begin
         errors++;
         if (errors <= SC_PRINTS) begin
           tb_error($sformatf(
@@ -472,6 +519,14 @@ function automatic void sched_compare_model(string label, logic [3:0] started, l
     order_model = {order_model, $sformatf(" %0d", sched_grant_requester(k))};
   end
   sm_requests(started, update + (sc_enable ? 10 : 2), requests);
+  foreach (requests[i]) begin
+    if (requests[i].requester != SCHED_LBIST && !sm_grant_seen(
+            requests[i].requester, requests[i].group
+        )) begin
+      requests[i].grant =
+          sched_grant_cycle(requests[i].requester, jobs[requests[i].requester][requests[i].group]);
+    end
+  end
   requests = requests.find(item) with (item.grant >= 0);
   requests.sort() with (item.grant * 8 + item.requester);
   order_seen = "";
@@ -499,6 +554,10 @@ function automatic void sched_compare_model(string label, logic [3:0] started, l
   $display(
       "%s: grant order%s, model largest total %0d, %0d light requests held behind heavier ones",
       label, order_model, sched_max_total(), sm_heavy_waits);
+  if (bounded != 0) begin
+    $display("%s: %0d groups began after %0d records, their grants bounded by the first access",
+             label, bounded, FIFO_DEPTH);
+  end
 endfunction
 
 // SETUP AND STATUS ACCESS

@@ -701,7 +701,7 @@ function automatic void sched_compare_cancel(longint cancel, longint lbist_updat
   sched_model_sync();
   sched_plan_clear();
   sched_plan_request(0, update + 10);
-  void'(sched_plan_job(0, sched_group_weight(0, 0), int'(sm_last[0][0] - sm_first[0][0]) + 4));
+  void'(sched_plan_job_drop(0, sched_group_weight(0, 0), sm_last[0][0] + 2));
   sched_plan_request(SCHED_LBIST, lbist_update + 10);
   void'(sched_plan_job(SCHED_LBIST, sched_lbist_weight(8'b0000_1100), 100));
   sched_plan_cancel(cancel);
@@ -1054,6 +1054,33 @@ task automatic test_sched_resets(); /*verilator no_inline_task*/
   sched_reset_at(sm_first[1][0] + delay);
 endtask
 
+// A GROUP AFTER A FULL LOG
+// Controller 0's group 0 fails on every read, and its log is popped over
+// APB more slowly than it fills, so group 1 can find the FIFO full and start
+// late. Its grant is then bounded by its first access, and the status polls
+// check it against the model.
+task automatic test_sched_paused(); /*verilator no_inline_task*/
+  longint pause;
+  sched_prepare();
+  mem_init();
+  sched_collar(0, 0, 4);
+  mem_fault(0, FAULT_IO, 0, 1, 1);
+  sched_collar(1, 1, 4);
+  sched_collar(8, 0, 4);
+  mem_configure(0);
+  mem_configure(1);
+  sc_budget = 8;
+  sc_enable = 1'b1;
+  sched_configure();
+  sched_start(4'b0011);
+  sched_finish(1'b0);
+  sched_check_all("after a full log", 4'b0011);
+  if (sm_grant_seen(0, 1))
+    tb_error("group 1 of controller 0 follows fewer than FIFO_DEPTH records");
+  pause = sm_first[0][1] - sched_grant_cycle(0, 1) - 2;
+  $display("controller 0 group 1 paused %0d cycles before its first access", pause);
+endtask
+
 // DISPATCH
 task automatic run_sched_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
@@ -1066,6 +1093,7 @@ task automatic run_sched_test(input string name, output bit found); /*verilator 
     "sched_cancel": test_sched_cancel();
     "sched_keyon": test_sched_keyon();
     "sched_resets": test_sched_resets();
+    "sched_paused": test_sched_paused();
     default: found = 1'b0;
   endcase
 endtask
