@@ -17,9 +17,13 @@ localparam logic [3:0] SC_LBIST_BIT = 4'b1000;
 // START
 // One scan that starts the selected controllers and, with bit 3, the logic
 // BIST. The March and logic BIST runs are predicted, the logs cleared, and
-// the monitor and the core trace started.
+// the monitor and the core trace started. A joining start adds its runs to
+// those already watched.
 logic [3:0] sc_started;
+logic [3:0] sc_new;
+bit sc_join = 1'b0;
 bit sc_lbist_accept = 1'b1;
+bit sc_lbist_predict = 1'b1;
 longint sc_update_edge;
 
 task automatic sched_do_start(); /*verilator no_inline_task*/
@@ -29,7 +33,7 @@ task automatic sched_do_start(); /*verilator no_inline_task*/
 
   sched_model_sync();
   for (int c = 0; c < CONTROLLERS; c++) begin
-    if (!sc_started[c]) continue;
+    if (!sc_new[c]) continue;
     if (march_run(c) < 0) tb_error($sformatf("March simulator refused controller %0d's run", c));
     for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
       mem_model_clear_log(SLOTS_PER_CONTROLLER * c + j);
@@ -39,9 +43,9 @@ task automatic sched_do_start(); /*verilator no_inline_task*/
     slots.push_back(ctrl_status_slot(c));
     slots.push_back(fifo_status_slot(c));
   end
-  if (sc_started[SCHED_LBIST]) begin
+  if (sc_new[SCHED_LBIST]) begin
     slots.push_back(LBIST_STATUS_SLOT);
-    if (sc_lbist_accept) lbist_predict();
+    if (sc_lbist_accept && sc_lbist_predict) lbist_predict();
     lb_trace.delete();
     lb_irq_trace.delete();
     lb_tracing = 1'b1;
@@ -49,30 +53,39 @@ task automatic sched_do_start(); /*verilator no_inline_task*/
   slots.push_back(SCHED_STATUS_SLOT);
   net_open(slots);
 
-  sp_cycle.delete();
-  sp_word.delete();
-  sched_monitor_begin(sc_started[SCHED_LBIST] ? lb_setup.cores : '0);
+  if (!sc_join) begin
+    sp_cycle.delete();
+    sp_word.delete();
+    sched_monitor_begin(sc_new[SCHED_LBIST] ? lb_setup.cores : '0);
+  end else begin
+    for (int c = 0; c < CONTROLLERS; c++) if (sc_new[c]) sm_count_records(c);
+    if (sc_new[SCHED_LBIST]) begin
+      sm_cores = lb_setup.cores;
+      sm_lb_first = -1;
+      sm_lb_last = -1;
+    end
+  end
   wvalues = net_shift_back_values();
   for (int c = 0; c < CONTROLLERS; c++) begin
-    if (sc_started[c]) wvalues[ctrl_status_slot(c)] = 1024'(1) << CTRL_START;
+    if (sc_new[c]) wvalues[ctrl_status_slot(c)] = 1024'(1) << CTRL_START;
   end
-  if (sc_started[SCHED_LBIST]) wvalues[LBIST_STATUS_SLOT] = 1024'(1) << LB_START;
+  if (sc_new[SCHED_LBIST]) wvalues[LBIST_STATUS_SLOT] = 1024'(1) << LB_START;
   net_rw_all(wvalues, rvalues);
   sc_update_edge = lb_update_edge;
   lb_start_edge  = lb_update_edge;
   for (int c = 0; c < CONTROLLERS; c++) begin
-    if (!sc_started[c]) continue;
+    if (!sc_new[c]) continue;
     if (rvalues[ctrl_status_slot(c)][CTRL_BUSY] !== 1'b0) begin
       tb_error($sformatf("controller %0d busy before its start", c));
     end
     void'(sched_controller_start(c));
   end
-  if (sc_started[SCHED_LBIST]) begin
+  if (sc_new[SCHED_LBIST]) begin
     lb_state_before = lbist_decode(rvalues[LBIST_STATUS_SLOT]);
     void'(sched_lbist_start(int'(lb_setup.cores)));
     if (sc_lbist_accept) net_lbist_busy = 1'b1;
   end
-  if (sc_started[2:0] != '0) net_chain_locked = 1'b1;
+  if (sc_new[2:0] != '0) net_chain_locked = 1'b1;
 endtask
 
 // Empties a fail log over APB until the controller is idle and the log
@@ -147,8 +160,24 @@ endtask
 
 task automatic sched_start(logic [3:0] started, bit lbist_accept = 1'b1); /*verilator no_inline_task*/
   sc_started = started;
+  sc_new = started;
+  sc_join = 1'b0;
   sc_lbist_accept = lbist_accept;
   sched_run_call(SC_RUN_START);
+endtask
+
+// A start of more requesters while the earlier ones are watched. A logic
+// BIST run that will be cancelled is not predicted, because the chains keep
+// their contents.
+task automatic sched_start_join(logic [3:0] started, bit predict = 1'b1); /*verilator no_inline_task*/
+  sc_started |= started;
+  sc_new = started;
+  sc_join = 1'b1;
+  sc_lbist_accept = 1'b1;
+  sc_lbist_predict = predict;
+  sched_run_call(SC_RUN_START);
+  sc_join = 1'b0;
+  sc_lbist_predict = 1'b1;
 endtask
 
 task automatic sched_finish(bit march_budget = 1'b1); /*verilator no_inline_task*/
@@ -1054,6 +1083,212 @@ task automatic test_sched_resets(); /*verilator no_inline_task*/
   sched_reset_at(sm_first[1][0] + delay);
 endtask
 
+// TWO CANCELS IN ONE CYCLE
+// Controller 0 holds weight 5 of 8 behind its full log. The logic BIST (4)
+// waits, and controllers 1 (3) and 2 (4) wait behind it. A cancel from the
+// status segment and one from SCHED_CTRL act in the same cycle. They withdraw
+// the logic BIST request alone, so controller 1 is granted in the next cycle
+// and controller 2 keeps waiting, also through a later cancel. Then two
+// cancels in one cycle while a logic BIST run shifts leave the run as it is.
+
+// Fires both cancels so that they act in one cycle, the APB write placed
+// from the Exit1-DR edge of the cancel scan. The status segment must be open.
+task automatic sched_cancel_both(output longint cancel); /*verilator no_inline_task*/
+  longint exit_edge;
+  logic [31:0] word;
+  logic slverr;
+  exit_edge = -1;
+  cancel = -1;
+  fork
+    sched_cancel_by_tap();
+    begin
+      do @(negedge clk); while (lb_tap_state != TAP_EXIT1_DR);
+      exit_edge = bus_cycle - 1;
+      cancel = exit_edge + 2 * tck_half + sc_update_delay;
+      apb_transfer(1'b1, SC_CTRL_ADDR, 32'h1, cancel - 1, word, slverr);
+      if (slverr !== 1'b0) tb_error($sformatf("SCHED_CTRL write: pslverr %b", slverr));
+    end
+  join
+  if (lb_update_edge != exit_edge + 2 * tck_half || apb_done_cycle != cancel - 1) begin
+    tb_error($sformatf(
+             "the cancels are not in one cycle: Update-DR edge %0d after Exit1-DR %0d, APB access %0d",
+             lb_update_edge,
+             exit_edge,
+             apb_done_cycle
+             ));
+  end
+endtask
+
+// The first rise of o_irq after a cycle, from the logic BIST trace
+function automatic longint sched_irq_rise(longint after); /*verilator no_inline_task*/
+  foreach (lb_irq_trace[i]) begin
+    if (lb_trace_first + i > after && lb_irq_trace[i] === 1'b1) return lb_trace_first + i;
+  end
+  return -1;
+endfunction
+
+// The model with every request of the scenario. Each controller makes one
+// request for its group 0, in update[c] + 10, and the logic BIST one in
+// update[3] + 10 that a cancel in a cycle from 0 on withdraws.
+function automatic void sched_compare_each(string label, longint update[SCHED_REQUESTERS],
+                                           logic [3:0] started,
+                                           longint cancel); /*verilator no_inline_task*/
+  longint expected;
+  longint limit;
+  sched_model_sync();
+  sched_plan_clear();
+  limit = cancel < 0 ? sm_lb_last + 200 : cancel + 200;
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    if (!started[c]) continue;
+    sched_plan_request(c, update[c] + 10);
+    void'(sched_plan_job_drop(c, sched_group_weight(c, 0), sm_last[c][0] + 2));
+    if (sm_last[c][0] + 200 > limit) limit = sm_last[c][0] + 200;
+  end
+  sched_plan_request(SCHED_LBIST, update[SCHED_LBIST] + 10);
+  void'(sched_plan_job(
+      SCHED_LBIST, sched_lbist_weight(int'(sm_cores)), cancel < 0 ? int'(lbist_run_end()) - 1 : 100
+  ));
+  if (cancel >= 0) sched_plan_cancel(cancel);
+  void'(sched_plan_run(limit));
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    if (!started[c]) continue;
+    expected = sched_grant_cycle(c, 0);
+    if (expected != sm_group_grant(c, 0)) begin
+      tb_error($sformatf(
+               "%s: controller %0d granted in %0d, the model grants in %0d",
+               label,
+               c,
+               sm_group_grant(
+                   c, 0
+               ),
+               expected
+               ));
+    end
+  end
+  if (cancel < 0) begin
+    expected = sched_grant_cycle(SCHED_LBIST, 0);
+    if (expected != sm_lbist_grant()) begin
+      tb_error($sformatf(
+               "%s: logic BIST granted in %0d, the model grants in %0d",
+               label,
+               sm_lbist_grant(),
+               expected
+               ));
+    end
+    return;
+  end
+  if (sched_cancelled() != 1 || sched_grant_cycle(SCHED_LBIST, 0) >= 0) begin
+    tb_error($sformatf("%s: the model does not cancel the logic BIST run", label));
+  end
+  if (sm_lb_first >= 0)
+    tb_error($sformatf("%s: cancelled cores shifted in cycle %0d", label, sm_lb_first));
+endfunction
+
+task automatic sched_expect_cancelled(string when); /*verilator no_inline_task*/
+  lbist_apb_status(lb_state);
+  if (lb_state.busy !== 1'b0 || lb_state.done !== 1'b0 || lb_state.refused !== 1'b1 ||
+      lb_state.overrun !== '0) begin
+    tb_error($sformatf("%s: logic BIST %s", when, lbist_state_text(lb_state)));
+  end
+endtask
+
+task automatic test_sched_cancel_twice(); /*verilator no_inline_task*/
+  longint update[SCHED_REQUESTERS];
+  longint cancel;
+  longint rise;
+  longint run_end;
+  sched_state_t expected;
+  logic slverr;
+
+  sched_prepare();
+  mem_init();
+  lbist_irq_enable(1'b1);
+  for (int n = 2; n < 4; n++) lbist_core_setup(n, 3, 6, 1, 1);
+  sched_collar(0, 0, 5);
+  mem_fault(0, FAULT_IO, 0, 1, 1);
+  sched_collar(8, 0, 3);
+  sched_collar(16, 0, 4);
+  for (int c = 0; c < CONTROLLERS; c++) mem_configure(c);
+  sc_core_weight[2] = 2;
+  sc_core_weight[3] = 2;
+  sc_budget = 8;
+  sc_enable = 1'b1;
+  sched_configure();
+
+  // controller 0 fills its log, and its grant places the Update-DR
+  sched_start(4'b0001);
+  wait_cycles(300);
+  update[0] = sched_derive_update(4'b0001);
+  sched_check_update("two cancels", update[0]);
+
+  // the logic BIST waits, and controllers 1 and 2 behind it
+  lbist_use(nonzero_seed(), 3, 2, 10, 8'b0000_1100);
+  sched_start_join(SC_LBIST_BIT, 1'b0);
+  update[SCHED_LBIST] = sc_update_edge + sc_update_delay;
+  sched_start_join(4'b0110);
+  update[1] = sc_update_edge + sc_update_delay;
+  update[2] = update[1];
+  wait_cycles(20);
+  expected.total   = 5;
+  expected.waiting = 4'b1110;
+  expected.running = 4'b0001;
+  expected.refused = 4'(sched_refused_mask());
+  sched_expect_apb(expected, "before the cancels");
+
+  // both cancels in one cycle
+  sched_read_status();
+  sched_cancel_both(cancel);
+  wait_cycles(10);
+  lb_tracing = 1'b0;
+  net_lbist_busy = 1'b0;
+  sc_started[SCHED_LBIST] = 1'b0;
+  lbist_check_quiet();
+  rise = sched_irq_rise(cancel - 20);
+  if (rise != cancel + 1) begin
+    tb_error($sformatf("o_irq rose in cycle %0d, two cancels acted in %0d", rise, cancel));
+  end
+  sched_expect_cancelled("after two cancels in one cycle");
+  expected.total   = 8;
+  expected.waiting = 4'b0100;
+  expected.running = 4'b0011;
+  sched_expect_apb(expected, "after two cancels in one cycle");
+  if (sm_group_grant(1, 0) != cancel + 1) begin
+    tb_error(
+        $sformatf(
+        "controller 1 granted in cycle %0d, the cancels acted in %0d", sm_group_grant(1, 0), cancel
+        ));
+  end
+
+  // a cancel with only controllers waiting changes nothing
+  apb_write(SC_CTRL_ADDR, 32'h1, slverr);
+  wait_cycles(2);
+  sched_expect_apb(expected, "after a cancel with controller 2 waiting");
+  lbist_irq_clear();
+
+  sched_finish(1'b0);
+  sched_monitor_weight("two cancels");
+  sched_compare_each("two cancels", update, 4'b0111, cancel);
+  sched_check_polls("two cancels");
+  sched_expect_apb(sched_idle_state(), "after the drained March");
+
+  // two cancels in one cycle while a run shifts
+  lbist_use(nonzero_seed(), 300, 3, 10, 8'b0000_1100);
+  sched_start(SC_LBIST_BIT);
+  sched_cancel_both(cancel);
+  wait (sm_lb_first >= 0);
+  run_end   = sm_lb_first - 2 + lbist_run_end();
+  if (cancel <= sm_lb_first || cancel >= run_end) begin
+    tb_error($sformatf(
+             "the cancels acted in cycle %0d, the run shifts from %0d and ends in %0d",
+             cancel,
+             sm_lb_first,
+             run_end
+             ));
+  end
+  sched_finish();
+  sched_check_all("two cancels while running", SC_LBIST_BIT);
+endtask
+
 // A GROUP AFTER A FULL LOG
 // Controller 0's group 0 fails on every read, and its log is popped over
 // APB more slowly than it fills, so group 1 can find the FIFO full and start
@@ -1093,6 +1328,7 @@ task automatic run_sched_test(input string name, output bit found); /*verilator 
     "sched_cancel": test_sched_cancel();
     "sched_keyon": test_sched_keyon();
     "sched_resets": test_sched_resets();
+    "sched_cancel_twice": test_sched_cancel_twice();
     "sched_paused": test_sched_paused();
     default: found = 1'b0;
   endcase
