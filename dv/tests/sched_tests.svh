@@ -1289,6 +1289,166 @@ task automatic test_sched_cancel_twice(); /*verilator no_inline_task*/
   sched_check_all("two cancels while running", SC_LBIST_BIT);
 endtask
 
+// A SECOND START IN THE START CHECK
+// Controller 1 holds weight 5 of 8 and the logic BIST waits behind it. A
+// sequencer program starts controllers 0 and 2 in one scan and, a few cycles
+// later, runs a one-bit scan. That shift moves each captured bit one place
+// toward TDO, so controller 0's start bit takes its busy, 1 during the check,
+// and the scheduler's cancel bit takes bit 0 of the odd total. The second
+// start must be ignored, so controller 0 still requests with controller 2
+// and is granted first. The cancel marks the scan's Update-DR on o_irq.
+// Then logic BIST starts refused for their seed set the mask bit by weight.
+task automatic test_sched_start_twice(); /*verilator no_inline_task*/
+  longint update[SCHED_REQUESTERS];
+  longint second;
+  int slots[$];
+  int end_command;
+  seg_array_t wvalues;
+  sched_state_t expected;
+  logic [1023:0] status;
+  logic [1023:0] fifo_before;
+  logic [1023:0] fifo_after;
+
+  sched_prepare();
+  mem_init();
+  lbist_irq_enable(1'b1);
+  for (int n = 2; n < 4; n++) lbist_core_setup(n, 3, 6, 1, 1);
+  sched_collar(0, 0, 2);
+  sched_collar(8, 0, 5);
+  mem_fault(8, FAULT_IO, 0, 1, 1);
+  sched_collar(16, 0, 1);
+  for (int c = 0; c < CONTROLLERS; c++) mem_configure(c);
+  sc_core_weight[2] = 2;
+  sc_core_weight[3] = 2;
+  sc_budget = 8;
+  sc_enable = 1'b1;
+  sched_configure();
+
+  sched_start(4'b0010);
+  wait_cycles(300);
+  update[1] = sched_derive_update(4'b0010);
+  sched_check_update("second start", update[1]);
+  lbist_use(nonzero_seed(), 3, 2, 10, 8'b0000_1100);
+  sched_start_join(SC_LBIST_BIT, 1'b0);
+  update[SCHED_LBIST] = sc_update_edge + sc_update_delay;
+  wait_cycles(20);
+  expected.total   = 5;
+  expected.waiting = SC_LBIST_BIT;
+  expected.running = 4'b0010;
+  expected.refused = 4'(sched_refused_mask());
+  sched_expect_apb(expected, "before the program");
+
+  // the program
+  ist_prepare();
+  tap_ir(IR_BYPASS);
+  slots = '{ctrl_status_slot(0), ctrl_status_slot(2), SCHED_STATUS_SLOT};
+  void'(ist_put_open(slots, 1'b0));
+  wvalues = zero_values();
+  wvalues[ctrl_status_slot(0)] = 1024'(1) << CTRL_START;
+  wvalues[ctrl_status_slot(2)] = 1024'(1) << CTRL_START;
+  void'(ist_put_scan(wvalues, ist_flags('{ctrl_status_slot(0), SCHED_STATUS_SLOT}), 1'b0));
+  void'(ist_put_scan_bits('0, 1, 1'b0));
+  end_command = ist_put_end();
+  for (int c = 0; c < CONTROLLERS; c += 2) begin
+    if (march_run(c) < 0) tb_error($sformatf("March simulator refused controller %0d's run", c));
+    for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+      mem_model_clear_log(SLOTS_PER_CONTROLLER * c + j);
+      got_records[SLOTS_PER_CONTROLLER*c+j].delete();
+    end
+    fifo_depth_seen[c] = 0;
+    sm_count_records(c);
+    if (sched_controller_start(c) != 0) tb_error($sformatf("the model refuses controller %0d", c));
+  end
+  sc_started |= 4'b0101;
+  ist_run(32'h0070_0000, 32'h0071_0000);
+  ist_check_end(0, end_command, 0);
+  ist_finish_checks();
+
+  // the Update-DRs of the program, from controller 2's grant and o_irq
+  wait_cycles(40);
+  lb_tracing = 1'b0;
+  net_lbist_busy = 1'b0;
+  sc_started[SCHED_LBIST] = 1'b0;
+  lbist_check_quiet();
+  update[2] = sm_group_grant(2, 0) - 12;
+  update[0] = update[2];
+  second = sched_irq_rise(update[SCHED_LBIST]) - 1;
+  $display("start in cycle %0d, second Update-DR in cycle %0d", update[2], second);
+  if (second - update[2] < 1 || second - update[2] > 8) begin
+    tb_error($sformatf(
+             "the second scan's Update-DR came %0d cycles after the start, not in the start check",
+             second - update[2]
+             ));
+  end
+  if (sm_group_grant(0, 0) != update[2] + 11) begin
+    tb_error($sformatf(
+             "controller 0 granted in cycle %0d, the start acted in %0d and the second start in %0d",
+             sm_group_grant(
+                 0, 0
+             ),
+             update[2],
+             second
+             ));
+  end
+  sched_expect_cancelled("after the one-bit scan");
+  lbist_irq_clear();
+
+  sched_finish(1'b0);
+  sched_monitor_weight("second start");
+  sched_compare_each("second start", update, 4'b0111, second);
+  sched_check_polls("second start");
+  sched_expect_apb(sched_idle_state(), "after the runs");
+
+  // Starts refused for their seed: the mask bit follows the weight alone.
+  sc_budget = 3;
+  sched_configure();
+  lbist_use(0, 3, 2, 10, 8'b0000_1100);
+  lbist_start_refused("seed 0 over the budget");
+  void'(sched_lbist_start(8'b0000_1100));
+  sched_expect_apb(sched_idle_state(), "after a start with seed 0 over the budget");
+  if (sched_refused_mask() != 8) tb_error($sformatf("model mask %b", 4'(sched_refused_mask())));
+  sc_budget = 8;
+  sched_configure();
+  lbist_start_refused("seed 0 within the budget");
+  void'(sched_lbist_start(8'b0000_1100));
+  sched_expect_apb(sched_idle_state(), "after a start with seed 0 within the budget");
+  lbist_irq_clear();
+
+  // With analysis on, a start refused for weight starts no analysis test,
+  // during the check or after it.
+  sched_collar(16, 0, 9);
+  repair_configure(2);
+  sched_configure();
+  slots = '{ctrl_status_slot(2), fifo_status_slot(2)};
+  mem_open(slots);
+  mem_seg_read(fifo_status_slot(2), fifo_before);
+  fork
+    sched_probe_check(sc_update_delay + 4, sc_update_delay + 12, 2);
+    mem_seg_rw(ctrl_status_slot(2), 1024'(1) << CTRL_START, status);
+  join
+  if (sched_controller_start(2) != 1) tb_error("the model accepts controller 2's start");
+  if (sc_probe[0][1:0] !== 2'b01 || sc_probe[0][11:10] !== 2'b00 || sc_probe[1][0] !== 1'b0 ||
+      sc_probe[1][11:10] !== 2'b01) begin
+    tb_error($sformatf(
+             "BIST_STATUS[2] %h in the check and %h after it, expected busy, then refused",
+             sc_probe[0],
+             sc_probe[1]
+             ));
+  end
+  mem_seg_read(fifo_status_slot(2), fifo_after);
+  if (fifo_after[FIFO_ANALYSIS_BUSY] !== 1'b0 || fifo_after[56:33] !== fifo_before[56:33]) begin
+    tb_error($sformatf(
+             "FIFO 2 results %h and analysis_busy %b after the refused start, results %h before",
+             fifo_after[56:33],
+             fifo_after[FIFO_ANALYSIS_BUSY],
+             fifo_before[56:33]
+             ));
+  end
+  slots.delete();
+  mem_open(slots);
+  sched_expect_apb(sched_idle_state(), "after a refused start with analysis on");
+endtask
+
 // A GROUP AFTER A FULL LOG
 // Controller 0's group 0 fails on every read, and its log is popped over
 // APB more slowly than it fills, so group 1 can find the FIFO full and start
@@ -1329,6 +1489,7 @@ task automatic run_sched_test(input string name, output bit found); /*verilator 
     "sched_keyon": test_sched_keyon();
     "sched_resets": test_sched_resets();
     "sched_cancel_twice": test_sched_cancel_twice();
+    "sched_start_twice": test_sched_start_twice();
     "sched_paused": test_sched_paused();
     default: found = 1'b0;
   endcase
