@@ -1449,6 +1449,52 @@ task automatic test_sched_start_twice(); /*verilator no_inline_task*/
   sched_expect_apb(sched_idle_state(), "after a refused start with analysis on");
 endtask
 
+// RELEASE AFTER AN OVERRUN
+// A logic BIST run with a window of 0 ends at its first capture. Its weight
+// drops in the cycle in which busy falls, and a controller started later,
+// which does not fit beside it, is granted in that cycle.
+task automatic test_sched_release(); /*verilator no_inline_task*/
+  longint update[SCHED_REQUESTERS];
+  longint lbist_edge;
+  longint join_edge;
+  longint run_end;
+
+  sched_prepare();
+  mem_init();
+  for (int n = 0; n < 2; n++) lbist_core_setup(n, 3, 6, 1, 1);
+  sc_core_weight[0] = 3;
+  sc_core_weight[1] = 3;
+  sched_collar(0, 0, 4);
+  mem_configure(0);
+  sc_budget = 8;
+  sc_enable = 1'b1;
+  sched_configure();
+  lbist_use(nonzero_seed(), 2000, 2, 0, 8'b0000_0011);
+  sched_start(SC_LBIST_BIT);
+  lbist_edge = sc_update_edge;
+  if (lbist_run_overrun() == 0) tb_error("the model's run does not overrun");
+  sched_start_join(4'b0001);
+  join_edge = sc_update_edge;
+  sched_finish();
+  update[SCHED_LBIST] = sched_derive_update(SC_LBIST_BIT);
+  sc_update_edge = lbist_edge;
+  sched_check_update("release after an overrun", update[SCHED_LBIST]);
+  update[0] = join_edge + sc_update_delay;
+  run_end = sm_lb_first - 2 + lbist_run_end();
+  if (sm_group_grant(0, 0) != run_end) begin
+    tb_error($sformatf(
+             "controller 0 granted in cycle %0d, the overrun run ends in %0d",
+             sm_group_grant(
+                 0, 0
+             ),
+             run_end
+             ));
+  end
+  sched_monitor_weight("release after an overrun");
+  sched_compare_each("release after an overrun", update, 4'b0001, -1);
+  sched_expect_apb(sched_idle_state(), "after the runs");
+endtask
+
 // A GROUP AFTER A FULL LOG
 // Controller 0's group 0 fails on every read, and its log is popped over
 // APB more slowly than it fills, so group 1 can find the FIFO full and start
@@ -1491,6 +1537,7 @@ task automatic run_sched_test(input string name, output bit found); /*verilator 
     "sched_cancel_twice": test_sched_cancel_twice();
     "sched_start_twice": test_sched_start_twice();
     "sched_paused": test_sched_paused();
+    "sched_release": test_sched_release();
     default: found = 1'b0;
   endcase
 endtask
