@@ -446,7 +446,9 @@ design. The fixes below are in the specification.
        refusal reasons.
      - ``sched_oversize`` (a controller with its second group over the
        budget and a logic BIST run over it: refused, status, fail bits,
-       signatures and memories unchanged, no access)
+       signatures and memories unchanged, no access), ``sched_start_twice``
+       (a second start during the check is ignored, and a start refused for
+       weight with analysis on starts no analysis test)
    * - P2
      - medium
      - A log-only group whose FIFO filled held its weight for as long as
@@ -457,7 +459,9 @@ design. The fixes below are in the specification.
        returns its cores. The progress bound is stated on the condition that
        granted groups drain.
      - ``sched_cancel`` (the cancel behind a held group, then a node test of
-       the returned cores and the drained March)
+       the returned cores and the drained March), ``sched_cancel_twice``
+       (both cancels in one cycle, a cancel with only controllers waiting
+       and one while the run shifts)
    * - P3
      - low
      - One Update-DR that starts three controllers and the logic BIST makes

@@ -157,7 +157,21 @@ Tests
        ``sched_resets`` (``i_trst_n`` and ``i_rst_n`` while a request waits
        and in the cycle of its grant, with a scan and an APB read in the
        first cycle after each, and a cancel acting in the cycle of the grant
-       and in the cycle before)
+       and in the cycle before), ``sched_cancel_twice`` (a cancel from the
+       status segment and one from ``SCHED_CTRL`` in the same cycle, which
+       withdraw only the waiting logic BIST request, so the controller
+       behind it is granted in the next cycle, then a cancel with only a
+       controller waiting and two cancels in one cycle while a run shifts,
+       which change nothing), ``sched_start_twice`` (a sequencer program
+       whose one-bit scan gives a controller a second start during
+       its start check, which is ignored, and cancels the waiting logic BIST
+       with the same Update-DR, then logic BIST starts refused for their seed
+       with the mask bit set by weight alone, and a start refused for weight
+       with analysis on that starts no analysis test), ``sched_paused`` (a
+       group that follows a full fail log and starts late) and
+       ``sched_release`` (a logic BIST run that overruns at its first
+       capture, with a waiting controller granted in the cycle its ``busy``
+       falls)
    * - Reset from unknown state
      - ``gate_reset_x`` (every control output known after reset, also run
        on the netlist by ``make gate``)
@@ -172,16 +186,36 @@ of overhead, or when the parallel set takes more than 55 % of the serial
 cycles. Gaps in a returned stream count as overhead. ``make seg-figures``
 runs both and prints the figures.
 The scheduler tests also watch the ports. Each March group is counted with
-the weight of its enabled collars from two cycles before its first macro
-access (``o_mem_ce`` with ``o_mem_ready`` low) to one cycle after its last,
+the weight of its enabled collars from the cycle before its first macro
+access (``o_mem_ce`` with ``o_mem_ready`` low) to the cycle after its last,
 and a logic BIST run with the weight of its cores from its first to its last
 ``o_core_shift_en``. The sum must stay within the budget in every cycle.
-Grants are taken as two cycles before a group's first access and one before a
-run's first shift. They must follow the order of the requests, come within
-``3 D + 1`` cycles of each request, ``D`` being the longest grant held, and
-equal the model's grant cycles when the model is given each group's span and
-each run's length. Every ``SCHED_STATUS`` read during a run is compared with
-the model's status in its access cycle.
+
+The model is given each group's release, two cycles after its last access,
+and each run's length, and it gives every grant cycle. A run's grant is
+taken as one cycle before its first shift. A group's grant is taken as two
+cycles before its first access, which holds only while the fault FIFO does
+not pause the controller first. A pause needs a full FIFO, so we take the
+grant from the ports only for a group whose earlier groups in the run made
+fewer than ``FIFO_DEPTH`` records. For a later group the first access must
+come at least two cycles after the model's grant, and the status polls check
+the grant itself. Grants taken from the ports must follow the order of the
+requests, come within ``3 D + 1`` cycles of each request, ``D`` being the
+longest grant held, and equal the model's grant cycles. Every
+``SCHED_STATUS`` read during a run is compared with the model's status in
+its access cycle.
+
+For two cancels in one cycle, the ``SCHED_CTRL`` write is timed from the
+TAP. Its access phase is put in the cycle before the cancel scan's Update-DR
+acts, and the delay of an Update-DR after its rising TCK edge is measured
+from an earlier start. With ``lbist_done`` alone enabled, ``o_irq`` must rise
+in the cycle after the cancels. The second start of ``sched_start_twice`` cannot come from the TAP,
+because two Update-DRs are at least 16 cycles apart. The sequencer's
+one-bit scan shifts every captured bit one place toward TDO, so the start bit
+takes ``busy`` and the scheduler's cancel bit takes bit 0 of ``total``. The
+cancel marks that Update-DR on ``o_irq``, and the test fails unless it acts
+within cycles ``u + 1`` to ``u + 8``. Controller 2, started with controller 0
+but closed before the one-bit scan, gives ``u``.
 
 Formal
 ------
