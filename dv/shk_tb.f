@@ -9,6 +9,7 @@ checkers/node_order_check.sv
 checkers/rep_parse_check.sv
 checkers/rep_chain_check.sv
 checkers/hold_check.sv
+../formal/lbist_formal_pkg.sv
 checkers/lbist_check.sv
 checkers/auth_check.sv
 checkers/fbm_check.sv

@@ -8,7 +8,7 @@ abc pdr
 # The proof takes no implications, so the concurrent assertions are cut from the copies.
 ! for file in shk_cfg_seg shk_lbist; do sed '/^  \/\/ ASSERTIONS$/,/^endmodule/{/^endmodule/!d}' $file.sv > cut_$file.sv; done
 ! test "$(cat cut_*.sv | grep -c 'assert property')" = 0
-read_slang --top lbist_harness shk_pkg.sv cut_shk_cfg_seg.sv shk_cfg_status.sv cut_shk_lbist.sv lbist_harness.sv
+read_slang --top lbist_harness shk_pkg.sv cut_shk_cfg_seg.sv shk_cfg_status.sv cut_shk_lbist.sv lbist_formal_pkg.sv lbist_harness.sv
 prep -top lbist_harness
 
 [files]
@@ -16,4 +16,5 @@ prep -top lbist_harness
 ../rtl/shk_cfg_seg.sv
 ../rtl/shk_cfg_status.sv
 ../rtl/shk_lbist.sv
+lbist_formal_pkg.sv
 lbist_harness.sv

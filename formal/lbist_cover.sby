@@ -11,7 +11,7 @@ smtbmc yices
 # fifty shifts to load, and the longest cover was reached at step 66.
 ! for file in shk_cfg_seg shk_lbist; do sed '/^  \/\/ ASSERTIONS$/,/^endmodule/{/^endmodule/!d}' $file.sv > cut_$file.sv; done
 ! test "$(cat cut_*.sv | grep -c 'assert property')" = 0
-read_slang --top lbist_harness shk_pkg.sv cut_shk_cfg_seg.sv shk_cfg_status.sv cut_shk_lbist.sv lbist_harness.sv
+read_slang --top lbist_harness shk_pkg.sv cut_shk_cfg_seg.sv shk_cfg_status.sv cut_shk_lbist.sv lbist_formal_pkg.sv lbist_harness.sv
 prep -top lbist_harness
 
 [files]
@@ -19,4 +19,5 @@ prep -top lbist_harness
 ../rtl/shk_cfg_seg.sv
 ../rtl/shk_cfg_status.sv
 ../rtl/shk_lbist.sv
+lbist_formal_pkg.sv
 lbist_harness.sv

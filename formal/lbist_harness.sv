@@ -1,6 +1,7 @@
 // Logic BIST runs of up to three shifts and two patterns on two of the eight cores.
 module lbist_harness
   import shk_pkg::*;
+  import lbist_formal_pkg::*;
 (
   input logic clk,
   input logic i_rst_n,
@@ -24,18 +25,6 @@ module lbist_harness
   localparam logic [15:0] PATTERNS_MAX = 16'd1;  // N up to 2
   localparam int unsigned COUNT_W = 2;
   localparam int unsigned WAIT_W = WINDOW_W + 1;
-
-  function automatic logic [PRPG_W-1:0] galois_step(input logic [PRPG_W-1:0] value);
-    return {value[PRPG_W-2:0], 1'b0} ^ (value[PRPG_W-1] ? PRPG_POLY : '0);
-  endfunction
-
-  function automatic logic [CHANNELS-1:0] phase_shift(input logic [PRPG_W-1:0] value);
-    logic [CHANNELS-1:0] channels;
-    for (int i = 0; i < CHANNELS; i++) begin
-      channels[i] = value[i] ^ value[i+PHASE_TAP_1] ^ value[i+PHASE_TAP_2];
-    end
-    return channels;
-  endfunction
 
   // DESIGN
   logic started_r;

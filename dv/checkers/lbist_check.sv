@@ -3,6 +3,7 @@
 
 module lbist_check
   import shk_pkg::*;
+  import lbist_formal_pkg::*;
 (
   input logic clk,
   input logic i_rst_n,
@@ -30,18 +31,6 @@ module lbist_check
   localparam int unsigned SINCE_W = 4;
   // With the scheduler on, the request comes in cycle u + 10 of a start in cycle u.
   localparam logic [SINCE_W-1:0] REQUEST_DELAY_ON = SINCE_W'(10);
-
-  function automatic logic [PRPG_W-1:0] galois_step(input logic [PRPG_W-1:0] value);
-    return {value[PRPG_W-2:0], 1'b0} ^ (value[PRPG_W-1] ? PRPG_POLY : '0);
-  endfunction
-
-  function automatic logic [CHANNELS-1:0] phase_shift(input logic [PRPG_W-1:0] value);
-    logic [CHANNELS-1:0] channels;
-    for (int i = 0; i < CHANNELS; i++) begin
-      channels[i] = value[i] ^ value[i+PHASE_TAP_1] ^ value[i+PHASE_TAP_2];
-    end
-    return channels;
-  endfunction
 
   // RUN OBSERVER
   logic busy;
