@@ -10,6 +10,9 @@ abc pdr
 ! test "$(cat cut_*.sv | grep -c 'assert property')" = 0
 read_slang --top lbist_harness shk_pkg.sv cut_shk_cfg_seg.sv shk_cfg_status.sv cut_shk_lbist.sv lbist_formal_pkg.sv lbist_harness.sv
 prep -top lbist_harness
+# The capture window's bound is proved by induction in the logic BIST window proof.
+chformal -assert -remove lbist_harness/a_capture_bound lbist_harness/a_end_early_time lbist_harness/a_step_is_wait
+select -assert-count 42 t:$check r:FLAVOR=assert %i
 
 [files]
 ../rtl/shk_pkg.sv

@@ -25,6 +25,7 @@ module lbist_harness
   localparam logic [15:0] PATTERNS_MAX = 16'd1;  // N up to 2
   localparam int unsigned COUNT_W = 2;
   localparam int unsigned WAIT_W = WINDOW_W + 1;
+  localparam int unsigned STEP_W = 16;  // the unit's step counter
 
   // DESIGN
   logic started_r;
@@ -284,6 +285,29 @@ module lbist_harness
       // signatures
       a_misr_a : assert (!(busy || busy_prev_r) || u_lbist.misr_r[CORE_A] == misr_a_r);
       a_misr_b : assert (!(busy || busy_prev_r) || u_lbist.misr_r[CORE_B] == misr_b_r);
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  // The capture window's bound is proved by induction, because PDR steps through every count of
+  // the window. These relations tie the observer to the unit's counters so that it holds.
+  always_ff @(posedge clk) begin
+    if (started_r && i_rst_n) begin
+      a_run_size : assert (!busy || ((run_r.cores & ~CORES_ALLOWED) == '0 &&
+                                     run_r.length <= LENGTH_MAX && run_r.patterns <= PATTERNS_MAX));
+      a_cfg_held : assert (!busy || (cfg.cores == run_r.cores && cfg.window == run_r.window &&
+                                     cfg.length == run_r.length &&
+                                     cfg.patterns == run_r.patterns));
+      a_idle_still : assert (busy || (!shift_en && capture_req == '0 && u_lbist.step_r == '0));
+      a_loads_match : assert (shift_en ?
+                              LBIST_LOADS_W'(load_index) == u_lbist.loads_r + 1'b1 :
+                              LBIST_LOADS_W'(loads_r) == u_lbist.loads_r);
+      a_last_load : assert (!busy ||
+                            (u_lbist.loads_r <= LBIST_LOADS_W'(run_r.patterns) + 1'b1 &&
+                             u_lbist.last_load_r ==
+                             (u_lbist.loads_r == LBIST_LOADS_W'(run_r.patterns) + 1'b1)));
+      a_step_in_load : assert (!shift_en || u_lbist.step_r <= run_r.length);
+      a_step_is_wait : assert (!capturing || u_lbist.step_r == STEP_W'(wait_now));
     end
   end
 

@@ -28,6 +28,7 @@ proofs=(
   "mutant_m038 unbounded"
   "mutant_m042 unbounded"
   "lbist unbounded"
+  "lbist_window unbounded"
   "lbist_cover depth 70"
   "auth unbounded"
   "sched unbounded"
