@@ -3,7 +3,8 @@ mode bmc
 depth 24
 
 [engines]
-smtbmc yices
+# ABC's BMC reaches depth 24 in about two thirds of the SMT engine's time.
+abc bmc3
 
 [script]
 # The proof takes no implications, so the concurrent assertions are cut from the copies.
