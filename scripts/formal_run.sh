@@ -13,32 +13,33 @@ limit_s=${PROOF_TIMEOUT_S:-600}
 wall_s=$((limit_s * 4))
 
 # PROOFS
-# Name, then what the proof covers: unbounded, or the depth of a bounded check.
+# Name, then what the proof covers: unbounded, or the depth of a bounded check. The longest
+# proofs come first, so that the stage ends soon after its longest one.
 proofs=(
+  "fbm_tag unbounded"
+  "hold unbounded"
+  "fbm unbounded"
+  "ist_diag_wait depth 48"
+  "node depth 24"
+  "lbist unbounded"
+  "rep_chain unbounded"
   "bira_candidate unbounded"
   "bira_engine unbounded"
-  "node depth 24"
   "node_cover depth 24"
   "rep_parse unbounded"
-  "rep_chain unbounded"
-  "hold unbounded"
   "hold_cover depth 26"
   "mutant_m002 unbounded"
   "mutant_m021 unbounded"
   "mutant_m038 unbounded"
   "mutant_m042 unbounded"
-  "lbist unbounded"
   "lbist_window unbounded"
   "lbist_cover depth 70"
   "auth unbounded"
   "sched unbounded"
   "seg unbounded"
-  "fbm_tag unbounded"
   "fbm_tag_cover depth 18"
-  "fbm unbounded"
   "fbm_cover depth 44"
   "ist_diag unbounded"
-  "ist_diag_wait depth 48"
   "mutant_m047 unbounded"
   "mutant_m049 unbounded"
 )
