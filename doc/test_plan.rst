@@ -217,7 +217,10 @@ states its depth.
   in loads 2 to ``N + 1`` only. After each load the next starts or the run
   ends within ``window + 1`` cycles, with the overrun bits the specification
   gives (unbounded, ``L`` up to 3, ``N`` up to 2, two cores, any window, every
-  configuration loaded through its segment). Its cover run reaches a full run
+  configuration loaded through its segment). The window's bound and the cycle
+  of an early end are proved by induction in a proof of their own, together
+  with invariants that tie the harness's counters to the unit's step and load
+  counters, and the other properties by PDR. Its cover run reaches a full run
   on both cores and both kinds of overrun (depth 70).
 - The lock opens only on a verify whose field equals the harness's own
   PRESENT encryption of a challenge taken from the nonce handshake, ready and

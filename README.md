@@ -298,7 +298,9 @@ Against the architecture's estimates (not targets), `make synth` reports:
   only (`auth_secrecy`, `auth_unlock`). Its induction names registers of the
   cipher. The logic BIST proof compares the MISRs during a run, not the order
   in which the signature segment shifts them out, and does not assert the
-  refusal status.
+  refusal status. Its capture window is proved by induction in a separate
+  proof, because PDR steps through every count of the window, and that
+  induction names the unit's step, load and last-load registers.
 - **Node checks during a configuration scan.** The specification lets a
   node's capture request stay high without an acknowledge until its
   configuration is written, and that configuration shifts in place. The
