@@ -45,11 +45,13 @@ proofs=(
 )
 
 # Proofs run side by side, FORMAL_JOBS at a time (default one per core), and their
-# lines are printed in the order of the list.
+# lines are printed in the order of the list, with each proof's wall-clock and processor time.
 jobs=${FORMAL_JOBS:-$(nproc)}
+row='%-16s %-12s %4d s %9d s  %s'
 
 run_proof() {
-  local name=$1 scope=$2 work=$out/$1 file=$root/formal/$1.sby claimed start code seconds status result
+  local name=$1 scope=$2 work=$out/$1 file=$root/formal/$1.sby claimed start code seconds processor
+  local status result TIMEFORMAT='%U %S'
   rm -rf "$work"
 
   # A proof listed as unbounded must run in prove mode, and a bounded one at its listed depth,
@@ -60,14 +62,15 @@ run_proof() {
     claimed=$(grep -cx "depth ${scope#depth }" "$file" 2>/dev/null)
   fi
   if [ "${claimed:-0}" != 1 ]; then
-    printf '%-16s %-12s %4d s  %s\n' "$name" "$scope" 0 "ERROR ($name.sby does not run as listed)"
+    printf "$row\n" "$name" "$scope" 0 0 "ERROR ($name.sby does not run as listed)"
     return 1
   fi
   start=$(date +%s)
-  (cd "$root/formal" && ulimit -t "$limit_s" && timeout "$wall_s" sby -f -d "$work" "$name.sby" \
-    >"$out/$name.log" 2>&1)
+  { time (cd "$root/formal" && ulimit -t "$limit_s" && timeout "$wall_s" sby -f -d "$work" \
+    "$name.sby" >"$out/$name.log" 2>&1); } 2>"$out/$name.time"
   code=$?
   seconds=$(($(date +%s) - start))
+  processor=$(awk '{ printf "%d", $1 + $2 + 0.5 }' "$out/$name.time" 2>/dev/null)
   status=$(cut -d' ' -f1 "$work/status" 2>/dev/null)
   if [ "$code" -eq 0 ] && [ "$status" = "PASS" ]; then
     result=pass
@@ -76,7 +79,7 @@ run_proof() {
   else
     result="${status:-ERROR} (exit $code, log in $out/$name.log)"
   fi
-  printf '%-16s %-12s %4d s  %s\n' "$name" "$scope" "$seconds" "$result"
+  printf "$row\n" "$name" "$scope" "$seconds" "${processor:-0}" "$result"
   [ "$result" = pass ]
 }
 
@@ -93,11 +96,12 @@ wait
 # RESULTS
 # A proof without its result line failed to run at all.
 failed=0
+printf '%-16s %-12s %6s %11s  %s\n' proof scope wall processor result
 for entry in "${proofs[@]}"; do
   name=${entry%% *}
   line=$(cat "$out/$name.result" 2>/dev/null)
   if [ -z "$line" ]; then
-    line=$(printf '%-16s %-12s %4d s  %s' "$name" "${entry#* }" 0 "ERROR (no result)")
+    line=$(printf "$row" "$name" "${entry#* }" 0 0 "ERROR (no result)")
   fi
   echo "$line"
   case "$line" in
