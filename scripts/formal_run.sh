@@ -13,41 +13,45 @@ limit_s=${PROOF_TIMEOUT_S:-600}
 wall_s=$((limit_s * 4))
 
 # PROOFS
-# Name, then what the proof covers: unbounded, or the depth of a bounded check.
+# Name, then what the proof covers: unbounded, or the depth of a bounded check. The longest
+# proofs come first, so that the stage ends soon after its longest one.
 proofs=(
+  "fbm_tag unbounded"
+  "hold unbounded"
+  "fbm unbounded"
+  "node depth 24"
+  "lbist unbounded"
+  "rep_chain unbounded"
+  "ist_diag_wait unbounded"
   "bira_candidate unbounded"
   "bira_engine unbounded"
-  "node depth 24"
   "node_cover depth 24"
   "rep_parse unbounded"
-  "rep_chain unbounded"
-  "hold unbounded"
   "hold_cover depth 26"
   "mutant_m002 unbounded"
   "mutant_m021 unbounded"
   "mutant_m038 unbounded"
   "mutant_m042 unbounded"
-  "lbist unbounded"
+  "lbist_window unbounded"
   "lbist_cover depth 70"
   "auth unbounded"
   "sched unbounded"
   "seg unbounded"
-  "fbm_tag unbounded"
   "fbm_tag_cover depth 18"
-  "fbm unbounded"
   "fbm_cover depth 44"
   "ist_diag unbounded"
-  "ist_diag_wait unbounded"
   "mutant_m047 unbounded"
   "mutant_m049 unbounded"
 )
 
 # Proofs run side by side, FORMAL_JOBS at a time (default one per core), and their
-# lines are printed in the order of the list.
+# lines are printed in the order of the list, with each proof's wall-clock and processor time.
 jobs=${FORMAL_JOBS:-$(nproc)}
+row='%-16s %-12s %4d s %9d s  %s'
 
 run_proof() {
-  local name=$1 scope=$2 work=$out/$1 file=$root/formal/$1.sby claimed start code seconds status result
+  local name=$1 scope=$2 work=$out/$1 file=$root/formal/$1.sby claimed start code seconds processor
+  local status result TIMEFORMAT='%U %S'
   rm -rf "$work"
 
   # A proof listed as unbounded must run in prove mode, and a bounded one at its listed depth,
@@ -58,14 +62,15 @@ run_proof() {
     claimed=$(grep -cx "depth ${scope#depth }" "$file" 2>/dev/null)
   fi
   if [ "${claimed:-0}" != 1 ]; then
-    printf '%-16s %-12s %4d s  %s\n' "$name" "$scope" 0 "ERROR ($name.sby does not run as listed)"
+    printf "$row\n" "$name" "$scope" 0 0 "ERROR ($name.sby does not run as listed)"
     return 1
   fi
   start=$(date +%s)
-  (cd "$root/formal" && ulimit -t "$limit_s" && timeout "$wall_s" sby -f -d "$work" "$name.sby" \
-    >"$out/$name.log" 2>&1)
+  { time (cd "$root/formal" && ulimit -t "$limit_s" && timeout "$wall_s" sby -f -d "$work" \
+    "$name.sby" >"$out/$name.log" 2>&1); } 2>"$out/$name.time"
   code=$?
   seconds=$(($(date +%s) - start))
+  processor=$(awk '{ printf "%d", $1 + $2 + 0.5 }' "$out/$name.time" 2>/dev/null)
   status=$(cut -d' ' -f1 "$work/status" 2>/dev/null)
   if [ "$code" -eq 0 ] && [ "$status" = "PASS" ]; then
     result=pass
@@ -74,7 +79,7 @@ run_proof() {
   else
     result="${status:-ERROR} (exit $code, log in $out/$name.log)"
   fi
-  printf '%-16s %-12s %4d s  %s\n' "$name" "$scope" "$seconds" "$result"
+  printf "$row\n" "$name" "$scope" "$seconds" "${processor:-0}" "$result"
   [ "$result" = pass ]
 }
 
@@ -91,11 +96,12 @@ wait
 # RESULTS
 # A proof without its result line failed to run at all.
 failed=0
+printf '%-16s %-12s %6s %11s  %s\n' proof scope wall processor result
 for entry in "${proofs[@]}"; do
   name=${entry%% *}
   line=$(cat "$out/$name.result" 2>/dev/null)
   if [ -z "$line" ]; then
-    line=$(printf '%-16s %-12s %4d s  %s' "$name" "${entry#* }" 0 "ERROR (no result)")
+    line=$(printf "$row" "$name" "${entry#* }" 0 0 "ERROR (no result)")
   fi
   echo "$line"
   case "$line" in
