@@ -332,16 +332,24 @@ Against the architecture's estimates (not targets), `make synth` reports:
   cycles in a row, and the same proof with a bound of 23 fails. Neither bound
   has an assertion in simulation. The fail-bitmap proof bounds the room bit
   on the pins only, so that a failing read waits for at most three more
-  entries of the writer is not proved. No test saturates the uploaded or
-  dropped counts at 65,535, or changes the fail-bitmap configuration while a
-  diagnosed controller is busy, which the specification does not allow.
+  entries of the writer is not proved. The uploaded and dropped counts and
+  `FBM_DROPPED` are driven to 65,535 in `make test` (`fbm_count_dropped`,
+  `fbm_count_uploaded`, `fbm_count_reset`), but `FBM_WRITTEN` reaches its limit
+  only in `fbm_count_written`, which takes about 550,000 cycles and runs in
+  `make test-default-table`, not in CI. No test changes the fail-bitmap
+  configuration while a diagnosed controller is busy, which the
+  specification does not allow.
 - **Scheduler limits.** The scheduler's proof assumes that the requesters keep
   their protocol (a request held until its grant, configuration unchanged
   while anything waits), which the controllers' and the logic BIST's own
-  assertions check in simulation only. The port monitor of the tests places a
-  group's grant two cycles before its first access, which holds only while
-  the fault FIFO does not pause the group before that access. A second start
-  during the start check and two cancels in one cycle are not tested.
+  assertions check in simulation only. The specification gives no pin or
+  register that shows a grant in its own cycle, so the tests' port monitor
+  takes the grant from a group's first access. Where the fault FIFO can be
+  full when a group begins (`sched_paused`), it checks only that the first
+  access comes no earlier than two cycles after the C model's grant, and the
+  grant itself is bounded by status polls. Whether a start refused for a
+  release 1.1 reason clears the idle controller's bit in the logic BIST's
+  mask is not defined by the specification and is not tested.
 - **Bus segment slot shifts in place.** Like every configuration segment, the
   bus segment slot is shifted in place, so a scan that passes through the
   open slot while a pattern set streams changes the mode bit by bit. The
