@@ -55,32 +55,41 @@ module shk_mem_model #(
   int error_count = 0;
   longint cycle = 0;
 
+  // The macro cycle copies the repair ports here for the functions it calls. Verilator builds
+  // them out of line and orders the process only by what the process itself reads.
+  logic [1:0] spare_row_en = '0;
+  logic [1:0][10:0] spare_row = '0;
+  logic [1:0] spare_io_en = '0;
+  logic [1:0][5:0] spare_io = '0;
+
   logic stage_valid = 1'b0;
   logic [63:0] stage_data = '0;
 
   initial rdata = '0;
 
   // CONTROL
-  task automatic set_latency(input int value);
+  task automatic set_latency(input int value);  /*verilator no_inline_task*/
     latency = value;
   endtask
 
-  task automatic set_fill_unused(input bit value);
+  task automatic set_fill_unused(input bit value);  /*verilator no_inline_task*/
     fill_unused = value;
   endtask
 
-  task automatic clear();
+  task automatic clear();  /*verilator no_inline_task*/
+    /*verilator unroll_disable*/
     foreach (cells[r, k]) cells[r][k] = '0;
     faults.delete();
     accesses.delete();
   endtask
 
-  task automatic clear_log();
+  task automatic clear_log();  /*verilator no_inline_task*/
     accesses.delete();
   endtask
 
   task automatic add_fault(input int kind, input int fault_row, input int column, input int value,
                            input int aggressor_row, input int aggressor_column);
+    /*verilator no_inline_task*/
     fault_t fault;
     fault.kind = kind;
     fault.row = fault_row;
@@ -91,20 +100,21 @@ module shk_mem_model #(
     faults.push_back(fault);
   endtask
 
-  task automatic clear_faults();
+  task automatic clear_faults();  /*verilator no_inline_task*/
     faults.delete();
   endtask
 
-  task automatic get_log_size(output int size);
+  task automatic get_log_size(output int size);  /*verilator no_inline_task*/
     size = accesses.size();
   endtask
 
-  task automatic get_errors(output int errors);
+  task automatic get_errors(output int errors);  /*verilator no_inline_task*/
     errors = error_count;
   endtask
 
   task automatic get_access(input int index, output longint access_cycle, output bit write,
                             output logic [13:0] access_addr, output logic [63:0] access_wdata);
+    /*verilator no_inline_task*/
     access_cycle = accesses[index].cycle;
     write = accesses[index].write;
     access_addr = accesses[index].addr;
@@ -112,24 +122,26 @@ module shk_mem_model #(
   endtask
 
   // REPAIR MAPPING
-  function automatic int physical_row(input int logical_row);
-    if (row_en[0] && int'(row[0]) == logical_row) return ROWS;
-    if (row_en[1] && int'(row[1]) == logical_row) return ROWS + 1;
+  function automatic int physical_row(input int logical_row);  /*verilator no_inline_task*/
+    if (spare_row_en[0] && int'(spare_row[0]) == logical_row) return ROWS;
+    if (spare_row_en[1] && int'(spare_row[1]) == logical_row) return ROWS + 1;
     return logical_row;
   endfunction
 
-  function automatic int physical_io(input int bit_index);
-    if (io_en[0] && int'(io[0]) == bit_index) return WIDTH;
-    if (io_en[1] && int'(io[1]) == bit_index) return WIDTH + 1;
+  function automatic int physical_io(input int bit_index);  /*verilator no_inline_task*/
+    if (spare_io_en[0] && int'(spare_io[0]) == bit_index) return WIDTH;
+    if (spare_io_en[1] && int'(spare_io[1]) == bit_index) return WIDTH + 1;
     return bit_index;
   endfunction
 
   // CELL ACCESS
   function automatic bit stored_bit(input int cell_row, input int physical_column);
+    /*verilator no_inline_task*/
     return cells[cell_row][physical_column%MUX][physical_column/MUX];
   endfunction
 
   function automatic bit cell_read(input int cell_row, input int cell_io, input int column);
+    /*verilator no_inline_task*/
     bit value = cells[cell_row][column][cell_io];
     int physical_column = cell_io * MUX + column;
     foreach (faults[f])
@@ -142,7 +154,7 @@ module shk_mem_model #(
   endfunction
 
   function automatic void cell_write(input int cell_row, input int cell_io, input int column,
-                                     input bit value);
+                                     input bit value);  /*verilator no_inline_task*/
     bit old_value = cells[cell_row][column][cell_io];
     int physical_column = cell_io * MUX + column;
     foreach (faults[f]) begin
@@ -156,15 +168,17 @@ module shk_mem_model #(
   endfunction
 
   // WORD ACCESS
-  function automatic logic [63:0] read_word(input int address);
+  function automatic logic [63:0] read_word(input int address);  /*verilator no_inline_task*/
     int cell_row = physical_row(address >> COL_BITS);
     int column = address % MUX;
     logic [63:0] data = fill_unused ? '1 : '0;
+    /*verilator unroll_disable*/
     for (int b = 0; b < WIDTH; b++) data[b] = cell_read(cell_row, physical_io(b), column);
     return data;
   endfunction
 
   function automatic void write_word(input int address, input logic [63:0] data);
+    /*verilator no_inline_task*/
     int cell_row = physical_row(address >> COL_BITS);
     int column = address % MUX;
     bit aggressor_before[$];
@@ -172,6 +186,7 @@ module shk_mem_model #(
     foreach (faults[f])
     aggressor_before.push_back(stored_bit(faults[f].aggressor_row, faults[f].aggressor_column));
 
+    /*verilator unroll_disable*/
     for (int b = 0; b < WIDTH; b++) cell_write(cell_row, physical_io(b), column, data[b]);
 
     // Couplings act once the whole word is stored
@@ -212,6 +227,10 @@ module shk_mem_model #(
   always @(posedge clk) begin
     access_t access;
     cycle++;
+    spare_row_en = row_en;
+    spare_row = row;
+    spare_io_en = io_en;
+    spare_io = io;
     if (latency == 2 && stage_valid) rdata <= stage_data;
     stage_valid <= 1'b0;
     // The block's reset is synchronous, so its outputs are unknown until the first edge.
