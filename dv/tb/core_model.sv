@@ -68,7 +68,7 @@ module shk_core_model #(
 
   // HASHES
   // The stream model implements the same two functions.
-  function automatic int unsigned mix(int unsigned value);
+  function automatic int unsigned mix(int unsigned value);  /*verilator no_inline_task*/
     int unsigned x;
     x = value;
     x = x ^ (x >> 16);
@@ -80,12 +80,14 @@ module shk_core_model #(
   endfunction
 
   function automatic bit fill_bit(int unsigned seed, int channel, int position);
+    /*verilator no_inline_task*/
     int unsigned x;
     x = seed * 32'h9E3779B1 + (INDEX * CHANNELS + channel) * 32'h85EBCA77 + position * 32'hC2B2AE3D;
     return mix(x) & 1;
   endfunction
 
   function automatic bit capture_bit(int unsigned capture, int channel, int position);
+    /*verilator no_inline_task*/
     int unsigned x;
     x = capture * 32'h27D4EB2F + (INDEX * CHANNELS + channel) * 32'h85EBCA77 +
         position * 32'hC2B2AE3D + 32'h165667B1;
@@ -93,43 +95,45 @@ module shk_core_model #(
   endfunction
 
   function automatic longint unsigned flip_key(int unsigned capture, int channel, int position);
+    /*verilator no_inline_task*/
     return {capture, 16'(channel), 16'(position)};
   endfunction
 
-  function automatic logic [CHANNELS-1:0] outputs();
+  function automatic logic [CHANNELS-1:0] outputs();  /*verilator no_inline_task*/
     logic [CHANNELS-1:0] value;
     for (int ch = 0; ch < CHANNELS; ch++) value[ch] = ring[ch][head[ch]];
     return value;
   endfunction
 
-  function automatic bit chain_bit(int channel, int position);
+  function automatic bit chain_bit(int channel, int position);  /*verilator no_inline_task*/
     return ring[channel][(head[channel]+position)%length[channel]];
   endfunction
 
   // SETUP FROM THE TESTS
   // Only while the node is idle. The scan output follows at the next clock edge.
-  task automatic set_length(int channel, int value);
+  task automatic set_length(int channel, int value);  /*verilator no_inline_task*/
     length[channel] = value;
     head[channel]   = 0;
   endtask
 
-  task automatic fill(int unsigned seed);
+  task automatic fill(int unsigned seed);  /*verilator no_inline_task*/
     for (int ch = 0; ch < CHANNELS; ch++) begin
       head[ch] = 0;
       for (int p = 0; p < length[ch]; p++) ring[ch][p] = fill_bit(seed, ch, p);
     end
   endtask
 
-  task automatic set_timing(int acknowledge, int drop);
+  task automatic set_timing(int acknowledge, int drop);  /*verilator no_inline_task*/
     ack_delay  = acknowledge < 1 ? 1 : acknowledge;
     drop_delay = drop < 1 ? 1 : drop;
   endtask
 
-  task automatic set_delay_at(int unsigned capture, int delay);
+  task automatic set_delay_at(int unsigned capture, int delay);  /*verilator no_inline_task*/
     delay_at[capture] = delay < 1 ? 1 : delay;
   endtask
 
-  // 0 normal, 1 stuck high, 2 never rises, 3 same cycle
+  // 0 normal, 1 stuck high, 2 never rises, 3 same cycle. The task is kept inline, since
+  // out of line its nonblocking writes would become a forked process in Verilator.
   task automatic set_ack_mode(int mode);
     ack_mode = ack_mode_t'(mode);
     clock_state = CLOCK_IDLE;
@@ -138,10 +142,11 @@ module shk_core_model #(
   endtask
 
   task automatic inject(int unsigned capture, int channel, int position);
+    /*verilator no_inline_task*/
     flip[flip_key(capture, channel, position)] = 1'b1;
   endtask
 
-  task automatic clear();
+  task automatic clear();  /*verilator no_inline_task*/
     captures = 0;
     delay_at.delete();
     flip.delete();
@@ -151,9 +156,10 @@ module shk_core_model #(
   endtask
 
   // CAPTURE FUNCTION
-  function automatic void capture();
+  function automatic void capture();  /*verilator no_inline_task*/
     bit old[MAX_LENGTH];
     int n;
+    /*verilator unroll_disable*/
     for (int ch = 0; ch < CHANNELS; ch++) begin
       n = length[ch];
       for (int p = 0; p < n; p++) old[p] = ring[ch][(head[ch]+p)%n];
@@ -166,15 +172,15 @@ module shk_core_model #(
     captures++;
   endfunction
 
-  function automatic void shift();
+  function automatic void shift(input logic [CHANNELS-1:0] bits);  /*verilator no_inline_task*/
     for (int ch = 0; ch < CHANNELS; ch++) begin
-      ring[ch][head[ch]] = scan_in[ch];
+      ring[ch][head[ch]] = bits[ch];
       head[ch] = (head[ch] + 1) % length[ch];
     end
     shift_count++;
   endfunction
 
-  function automatic int delay_now();
+  function automatic int delay_now();  /*verilator no_inline_task*/
     if (delay_at.exists(captures)) return delay_at[captures];
     return ack_delay;
   endfunction
@@ -243,7 +249,7 @@ module shk_core_model #(
     // A capture edge takes no shift, and the testbench reports the collision.
     if (shift_en === 1'b1) begin
       if (captured) shift_in_capture = 1'b1;
-      else shift();
+      else shift(scan_in);
     end
     out_bits <= outputs();
     idle_before <= clock_state == CLOCK_IDLE;
