@@ -35,13 +35,16 @@ module shk_hold_check
   localparam int unsigned COL_LATENCY2 = 4;  // field of the collar configuration segment
 
   function automatic fault_t encode(input logic [ROW_W-1:0] row, input logic [MEM_DATA_W-1:0] bits);
+    /*verilator no_inline_task*/
     int unsigned ones;
     encode = '0;
     encode.row = row;
     ones = 0;
+    /*verilator unroll_disable*/
     for (int b = MEM_DATA_W - 1; b >= 0; b--) begin
       if (bits[b]) encode.first_io = IO_W'(b);
     end
+    /*verilator unroll_disable*/
     for (int b = 0; b < MEM_DATA_W; b++) begin
       if (bits[b]) begin
         encode.last_io = IO_W'(b);
@@ -62,7 +65,7 @@ module shk_hold_check
     end
   endfunction
 
-  function automatic string text(input record_t value);
+  function automatic string text(input record_t value);  /*verilator no_inline_task*/
     return $sformatf(
         "slot %0d row %0d I/O %0d to %0d more %0d",
         value.slot,
