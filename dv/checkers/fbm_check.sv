@@ -46,6 +46,7 @@ module fbm_check
   int unsigned room_low[NUM_CTRLS];
 
   function automatic fbm_entry_t with_header(input fbm_entry_t value, input int unsigned ctrl);
+    /*verilator no_inline_task*/
     value.sync = FBM_SYNC;
     value.ctrl = FBM_CTRL_W'(ctrl);
     value.zero = '0;

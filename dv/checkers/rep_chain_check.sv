@@ -63,6 +63,7 @@ module rep_chain_check
   } load_t;
 
   function automatic load_t decode(input logic [FUSE_WORDS-1:0][OTP_DATA_W-1:0] image);
+    /*verilator no_inline_task*/
     logic [FUSE_SIZE-1:0] fuse = image;
     load_t result = '0;
     int unsigned pos = 0;

@@ -47,6 +47,7 @@ module rep_parse_check
   } found_t;
 
   function automatic int unsigned record_bits(input logic [4:0] index, input logic [3:0] enables);
+    /*verilator no_inline_task*/
     int unsigned rows = MEM_TABLE[index].row_bits;
     int unsigned ios = io_bits(MEM_TABLE[index]);
     return HEAD_BITS + CRC_BITS + (enables[0] ? rows : 0) + (enables[1] ? rows : 0) +
@@ -54,9 +55,10 @@ module rep_parse_check
   endfunction
 
   function automatic logic [7:0] crc_of(input logic [RECORD_MAX-1:0] bits,
-                                        input int unsigned count);
+                                        input int unsigned count);  /*verilator no_inline_task*/
     logic [7:0] crc = 8'hFF;
     logic feedback;
+    /*verilator unroll_disable*/
     for (int k = 0; k < RECORD_MAX; k++) begin
       if (k < int'(count)) begin
         feedback = crc[7] ^ bits[k];
@@ -73,6 +75,7 @@ module rep_parse_check
 
   function automatic step_t take_bit(input step_t previous, input logic data,
                                      input logic [FUSE_POS_W-1:0] pos);
+    /*verilator no_inline_task*/
     decoder_t state = previous.state;
     found_t found = previous.found;
     logic [4:0] index;
