@@ -103,12 +103,12 @@ int error_count = 0;
 int checks = 0;
 int records_taken = 0;
 
-function automatic void tb_error(string msg);
+function automatic void tb_error(string msg); /*verilator no_inline_task*/
   error_count++;
   if (error_count <= 50) $error("[%0t] %s", $time, msg);
 endfunction
 
-task automatic tb_finish();
+task automatic tb_finish(); /*verilator no_inline_task*/
   $display("%0d records taken, %0d result checks", records_taken, checks);
   if (error_count == 0 && checks > 0) begin
     $display("TEST PASSED");
@@ -131,7 +131,7 @@ end
 // REPAIR VALUE FIELDS
 function automatic logic [REPAIR_W-1:0] repair_value(input bit [1:0] row_en, input int row0,
                                                      input int row1, input bit [1:0] io_en,
-                                                     input int io0, input int io1);
+                                                     input int io0, input int io1); /*verilator no_inline_task*/
   logic [REPAIR_W-1:0] value;
   value = '0;
   value[1:0] = row_en;
@@ -143,21 +143,21 @@ function automatic logic [REPAIR_W-1:0] repair_value(input bit [1:0] row_en, inp
   return value;
 endfunction
 
-function automatic int value_row(input logic [REPAIR_W-1:0] value, input int spare);
+function automatic int value_row(input logic [REPAIR_W-1:0] value, input int spare); /*verilator no_inline_task*/
   return int'(value[4+spare*ROW_W+:ROW_W]);
 endfunction
 
-function automatic int value_io(input logic [REPAIR_W-1:0] value, input int spare);
+function automatic int value_io(input logic [REPAIR_W-1:0] value, input int spare); /*verilator no_inline_task*/
   return int'(value[4+2*ROW_W+spare*IO_W+:IO_W]);
 endfunction
 
 function automatic logic [RECORD_W-1:0] make_record(
-    input int slot, input int row, input int first_io, input int last_io, input bit more);
+    input int slot, input int row, input int first_io, input int last_io, input bit more); /*verilator no_inline_task*/
   return {SLOT_W'(slot), ROW_W'(row), IO_W'(first_io), IO_W'(last_io), more};
 endfunction
 
 // RESET
-task automatic engine_reset(input int cycles = 3);
+task automatic engine_reset(input int cycles = 3); /*verilator no_inline_task*/
   @(negedge clk);
   i_rst_n = 1'b0;
   i_record_valid = 1'b0;
@@ -190,7 +190,7 @@ always @(posedge clk) begin
 end
 
 // START OF A TEST
-task automatic wait_idle(input string where);
+task automatic wait_idle(input string where); /*verilator no_inline_task*/
   int cycles;
   cycles = 0;
   while (o_busy !== 1'b0) begin
@@ -204,7 +204,7 @@ task automatic wait_idle(input string where);
 endtask
 
 task automatic start_test(input logic [MEMS_PER_CTRL-1:0] slots,
-                          input logic [MEMS_PER_CTRL-1:0][REPAIR_W-1:0] shadows);
+                          input logic [MEMS_PER_CTRL-1:0][REPAIR_W-1:0] shadows); /*verilator no_inline_task*/
   @(negedge clk);
   i_record_valid = 1'b0;
   wait_idle("before a start");
@@ -223,7 +223,7 @@ task automatic start_test(input logic [MEMS_PER_CTRL-1:0] slots,
   i_start_slots = '0;
 endtask
 
-task automatic clear_changed(input logic [MEMS_PER_CTRL-1:0] slots);
+task automatic clear_changed(input logic [MEMS_PER_CTRL-1:0] slots); /*verilator no_inline_task*/
   @(negedge clk);
   i_clear_changed = slots;
   for (int s = 0; s < MEMS_PER_CTRL; s++) if (slots[s]) bira_model_clear_changed(MODEL, s);
@@ -238,7 +238,7 @@ logic [REPAIR_W-1:0] observed_solution[MEMS_PER_CTRL];
 
 // Status and changed flags of every slot, then each solution held on
 // i_solution_slot and read in the second cycle after it is set.
-task automatic check_results(input string where);
+task automatic check_results(input string where); /*verilator no_inline_task*/
   @(negedge clk);
   i_record_valid = 1'b0;
   wait_idle(where);
@@ -278,7 +278,7 @@ int truth_io[MEMS_PER_CTRL][$];
 logic [RECORD_W-1:0] stream[MEMS_PER_CTRL][$];  // records still to feed
 logic [RECORD_W-1:0] map_records[MEMS_PER_CTRL][$];
 
-task automatic map_begin(input int row_bits, input int col_bits, input int width);
+task automatic map_begin(input int row_bits, input int col_bits, input int width); /*verilator no_inline_task*/
   march_reset();
   map_col_bits = col_bits;
   for (int s = 0; s < MEMS_PER_CTRL; s++) begin
@@ -295,27 +295,27 @@ task automatic map_begin(input int row_bits, input int col_bits, input int width
   end
 endtask
 
-function automatic int map_rows(input int slot);
+function automatic int map_rows(input int slot); /*verilator no_inline_task*/
   return 1 << map_row_bits[slot];
 endfunction
 
-function automatic int map_mux();
+function automatic int map_mux(); /*verilator no_inline_task*/
   return 1 << map_col_bits;
 endfunction
 
-function automatic bit map_room(input int slot, input int faults);
+function automatic bit map_room(input int slot, input int faults); /*verilator no_inline_task*/
   return map_faults[slot] + faults <= MAX_CELLS;
 endfunction
 
 // The spare lines of the shadow value serve the simulated memory
-task automatic map_repair(input int slot, input logic [REPAIR_W-1:0] shadow);
+task automatic map_repair(input int slot, input logic [REPAIR_W-1:0] shadow); /*verilator no_inline_task*/
   march_set_repair(slot, int'(shadow[1:0]), value_row(shadow, 0), value_row(shadow, 1),
                    int'(shadow[3:2]), value_io(shadow, 0), value_io(shadow, 1));
 endtask
 
 // A row of rows() and rows() + 1 is a spare row, an I/O of width and width + 1 a spare I/O
 task automatic fault_cell(input int slot, input int row, input int io, input int column,
-                          input int value);
+                          input int value); /*verilator no_inline_task*/
   if (march_add_fault(slot, FAULT_STUCK, row, io * map_mux() + column, value, 0, 0) != 0) begin
     tb_error($sformatf("March simulator refused a cell fault at %0d/%0d/%0d", row, io, column));
     return;
@@ -328,7 +328,7 @@ task automatic fault_cell(input int slot, input int row, input int io, input int
 endtask
 
 // Sense amplifier of an I/O, seen in every row and spare row
-task automatic fault_io(input int slot, input int io, input int value);
+task automatic fault_io(input int slot, input int io, input int value); /*verilator no_inline_task*/
   if (march_add_fault(slot, FAULT_IO, 0, io, value, 0, 0) != 0) begin
     tb_error($sformatf("March simulator refused an I/O fault at %0d", io));
     return;
@@ -343,20 +343,20 @@ endtask
 
 // Every I/O of columns first to last of a row
 task automatic fault_row(input int slot, input int row, input int first, input int last,
-                         input int value);
+                         input int value); /*verilator no_inline_task*/
   for (int k = first; k <= last; k++)
     for (int b = 0; b < map_width[slot]; b++) fault_cell(slot, row, b, k, value);
 endtask
 
 // A block of physical cells, clipped at the array's edges
 task automatic fault_cluster(input int slot, input int row, input int physical_column,
-                             input int height, input int breadth, input int value);
+                             input int height, input int breadth, input int value); /*verilator no_inline_task*/
   for (int r = row; r < row + height && r < map_rows(slot); r++)
     for (int p = physical_column; p < physical_column + breadth; p++)
       if (p < map_width[slot] * map_mux()) fault_cell(slot, r, p / map_mux(), p % map_mux(), value);
 endtask
 
-task automatic map_run();
+task automatic map_run(); /*verilator no_inline_task*/
   void'(march_run(0));
   for (int s = 0; s < MEMS_PER_CTRL; s++) begin
     stream[s].delete();
@@ -367,7 +367,7 @@ task automatic map_run();
 endtask
 
 // Random faults of a realistic mix: single cells, rows, I/Os and clusters
-task automatic map_random(input int slot, input int defects);
+task automatic map_random(input int slot, input int defects); /*verilator no_inline_task*/
   for (int d = 0; d < defects; d++) begin
     int kind;
     int value;
@@ -406,7 +406,7 @@ localparam int FEED_MIXED = 1;
 
 bit feed_abort = 1'b0;
 
-task automatic feed(input int order, input int gap_percent, input int longest_gap = 4);
+task automatic feed(input int order, input int gap_percent, input int longest_gap = 4); /*verilator no_inline_task*/
   int left;
   int slot;
   left = 0;
@@ -435,7 +435,7 @@ task automatic feed(input int order, input int gap_percent, input int longest_ga
 endtask
 
 // Records of one slot in a given order, by hand
-task automatic feed_records(input logic [RECORD_W-1:0] records[$]);
+task automatic feed_records(input logic [RECORD_W-1:0] records[$]); /*verilator no_inline_task*/
   foreach (records[i]) begin
     i_record_valid = 1'b1;
     i_record = records[i];
@@ -446,7 +446,7 @@ endtask
 
 // ALLOCATOR VERDICT OF ONE SLOT
 // Rows whose records name more than two I/Os are whole-row marks.
-task automatic alloc_load(input int slot);
+task automatic alloc_load(input int slot); /*verilator no_inline_task*/
   alloc_reset();
   for (int i = 0; i < truth_row[slot].size(); i++)
     void'(alloc_add_cell(truth_row[slot][i], truth_io[slot][i]));

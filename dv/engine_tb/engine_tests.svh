@@ -11,7 +11,7 @@ int model_statuses[4];
 // their results and get no records.
 task automatic run_round(input string where, input logic [MEMS_PER_CTRL-1:0] slots,
                          input logic [MEMS_PER_CTRL-1:0][REPAIR_W-1:0] shadows, input int order,
-                         input int gap_percent);
+                         input int gap_percent); /*verilator no_inline_task*/
   for (int s = 0; s < MEMS_PER_CTRL; s++) map_repair(s, shadows[s]);
   start_test(slots, shadows);
   map_run();
@@ -21,12 +21,12 @@ task automatic run_round(input string where, input logic [MEMS_PER_CTRL-1:0] slo
   for (int s = 0; s < MEMS_PER_CTRL; s++) model_statuses[bira_model_status(MODEL, s)]++;
 endtask
 
-function automatic int random_order();
+function automatic int random_order(); /*verilator no_inline_task*/
   return $urandom_range(1) ? FEED_MIXED : FEED_BY_SLOT;
 endfunction
 
 task automatic expect_statuses(input string where, input int clean, input int repaired,
-                               input int unrepairable);
+                               input int unrepairable); /*verilator no_inline_task*/
   if (model_statuses[0] < clean || model_statuses[1] < repaired || model_statuses[2] < unrepairable)
     tb_error($sformatf(
              "%s: the maps gave statuses %0d/%0d/%0d (clean/repaired/unrepairable)",
@@ -38,7 +38,7 @@ task automatic expect_statuses(input string where, input int clean, input int re
 endtask
 
 // Random shadow value within a memory's rows and I/Os, disabled fields 0
-function automatic logic [REPAIR_W-1:0] random_shadow(input int rows, input int width);
+function automatic logic [REPAIR_W-1:0] random_shadow(input int rows, input int width); /*verilator no_inline_task*/
   bit [1:0] row_en;
   bit [1:0] io_en;
   row_en = 2'($urandom);
@@ -61,7 +61,7 @@ function automatic logic [REPAIR_W-1:0] random_shadow(input int rows, input int 
 endfunction
 
 // Cells of the spare rows and spare I/Os of a slot, some of them where they meet
-task automatic spare_faults(input int slot, input int count);
+task automatic spare_faults(input int slot, input int count); /*verilator no_inline_task*/
   for (int i = 0; i < count && map_room(slot, 1); i++) begin
     int rows;
     int width;
@@ -84,7 +84,7 @@ task automatic spare_faults(input int slot, input int count);
 endtask
 
 // RESET VALUES
-task automatic test_reset_values();
+task automatic test_reset_values(); /*verilator no_inline_task*/
   logic [MEMS_PER_CTRL-1:0][REPAIR_W-1:0] shadows;
   check_results("after reset");
   for (int s = 0; s < MEMS_PER_CTRL; s++) shadows[s] = random_shadow(2048, 64);
@@ -98,7 +98,7 @@ task automatic test_reset_values();
 endtask
 
 // FAULT KINDS
-task automatic test_single_cell();
+task automatic test_single_cell(); /*verilator no_inline_task*/
   for (int round = 0; round < 25; round++) begin
     map_begin(5, 1, 16);
     for (int s = 0; s < MEMS_PER_CTRL; s++)
@@ -109,7 +109,7 @@ task automatic test_single_cell();
   expect_statuses("single cells", 1, 20, 0);
 endtask
 
-task automatic test_row_faults();
+task automatic test_row_faults(); /*verilator no_inline_task*/
   for (int round = 0; round < 20; round++) begin
     map_begin(5, 1, 8);
     for (int s = 0; s < MEMS_PER_CTRL; s++) begin
@@ -126,7 +126,7 @@ task automatic test_row_faults();
   expect_statuses("row faults", 0, 20, 10);
 endtask
 
-task automatic test_io_faults();
+task automatic test_io_faults(); /*verilator no_inline_task*/
   for (int round = 0; round < 12; round++) begin
     map_begin(5, 1, 16);
     for (int s = 0; s < MEMS_PER_CTRL; s++) begin
@@ -140,7 +140,7 @@ task automatic test_io_faults();
   expect_statuses("I/O faults", 0, 20, 10);
 endtask
 
-task automatic test_clusters();
+task automatic test_clusters(); /*verilator no_inline_task*/
   for (int round = 0; round < 20; round++) begin
     map_begin(5, 2, 16);
     for (int s = 0; s < MEMS_PER_CTRL; s++)
@@ -152,7 +152,7 @@ task automatic test_clusters();
   expect_statuses("clusters", 0, 20, 3);
 endtask
 
-task automatic test_beyond_spares();
+task automatic test_beyond_spares(); /*verilator no_inline_task*/
   // Three rows with more than two failing I/Os in a word, then three failing I/Os
   map_begin(5, 1, 8);
   for (int r = 0; r < 3; r++) fault_row(0, 4 + 9 * r, 0, 0, 1);
@@ -182,7 +182,7 @@ endtask
 // REPLACED LINES
 // Directed cases with results worked out from the rules, then random shadows
 // with faults in the spare cells.
-task automatic test_replaced_lines();
+task automatic test_replaced_lines(); /*verilator no_inline_task*/
   logic [MEMS_PER_CTRL-1:0][REPAIR_W-1:0] shadows;
   logic [MEMS_PER_CTRL-1:0][REPAIR_W-1:0] expected;
   int expected_status[MEMS_PER_CTRL];
@@ -265,7 +265,7 @@ task automatic test_replaced_lines();
 endtask
 
 // HANDSHAKE AND ORDER OF RECORDS
-task automatic test_back_to_back();
+task automatic test_back_to_back(); /*verilator no_inline_task*/
   logic [RECORD_W-1:0] records[$];
 
   // One slot's records in consecutive cycles, each one changing the candidates
@@ -296,7 +296,7 @@ task automatic test_back_to_back();
   end
 endtask
 
-task automatic test_interleaved();
+task automatic test_interleaved(); /*verilator no_inline_task*/
   for (int round = 0; round < 20; round++) begin
     map_begin(5, 1, 16);
     for (int s = 0; s < MEMS_PER_CTRL; s++) map_random(s, $urandom_range(5, 1));
@@ -307,7 +307,7 @@ task automatic test_interleaved();
 endtask
 
 // CHANGED FLAGS
-task automatic test_clear_changed();
+task automatic test_clear_changed(); /*verilator no_inline_task*/
   logic [MEMS_PER_CTRL-1:0] mask;
   logic [RECORD_W-1:0] records[$];
   for (int round = 0; round < 10; round++) begin
@@ -342,7 +342,7 @@ task automatic test_clear_changed();
 endtask
 
 // RESET IN MID-STREAM
-task automatic test_reset_mid_stream();
+task automatic test_reset_mid_stream(); /*verilator no_inline_task*/
   for (int round = 0; round < 8; round++) begin
     map_begin(5, 1, 16);
     for (int s = 0; s < MEMS_PER_CTRL; s++) begin
@@ -371,7 +371,7 @@ task automatic test_reset_mid_stream();
 endtask
 
 // NEW TEST OF SOME SLOTS
-task automatic test_restart_some();
+task automatic test_restart_some(); /*verilator no_inline_task*/
   logic [MEMS_PER_CTRL-1:0][REPAIR_W-1:0] shadows;
   logic [MEMS_PER_CTRL-1:0] slots;
   map_begin(5, 1, 16);
@@ -393,7 +393,7 @@ endtask
 // Single failing cells in rows 1 to 4, on four different I/Os, take the
 // spares in the letters of one order. Rows 5 and 6 then fail in the two I/Os
 // that this order gave spare I/Os, which drops every other order.
-task automatic test_orders();
+task automatic test_orders(); /*verilator no_inline_task*/
   string orders[6];
   int ios[4];
   logic [MEMS_PER_CTRL-1:0][REPAIR_W-1:0] expected;
@@ -460,7 +460,7 @@ endtask
 
 // FULL FIELD WIDTHS
 // 2,048 rows of 64 bits, so rows and I/Os fill their record and repair fields.
-task automatic test_wide_fields();
+task automatic test_wide_fields(); /*verilator no_inline_task*/
   logic [MEMS_PER_CTRL-1:0][REPAIR_W-1:0] shadows;
   for (int round = 0; round < 3; round++) begin
     map_begin(11, 0, 64);
@@ -478,7 +478,7 @@ task automatic test_wide_fields();
 endtask
 
 // RESULTS AFTER EACH RECORD
-task automatic test_each_record();
+task automatic test_each_record(); /*verilator no_inline_task*/
   logic [MEMS_PER_CTRL-1:0][REPAIR_W-1:0] shadows;
   for (int round = 0; round < 4; round++) begin
     map_begin(6, 1, 32);
@@ -505,7 +505,7 @@ task automatic test_each_record();
 endtask
 
 // RANDOM MAPS
-task automatic test_random();
+task automatic test_random(); /*verilator no_inline_task*/
   logic [MEMS_PER_CTRL-1:0][REPAIR_W-1:0] shadows;
   for (int round = 0; round < 40; round++) begin
     int row_bits;
@@ -529,7 +529,7 @@ endtask
 // REPAIR RATE
 // Fresh memories of 32 rows of 8 bits, column mux 2. The engine's results
 // are judged against the exhaustive allocator and the seeded faults.
-task automatic test_repair_rate();
+task automatic test_repair_rate(); /*verilator no_inline_task*/
   int maps;
   int repairable;
   int repaired;
