@@ -58,7 +58,6 @@ module rep_parse_check
                                         input int unsigned count);  /*verilator no_inline_task*/
     logic [7:0] crc = 8'hFF;
     logic feedback;
-    /*verilator unroll_disable*/
     for (int k = 0; k < RECORD_MAX; k++) begin
       if (k < int'(count)) begin
         feedback = crc[7] ^ bits[k];
