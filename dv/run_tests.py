@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
 import argparse
-import concurrent.futures
+import collections
 import fcntl
 import glob
 import hashlib
 import json
 import os
+import queue
 import re
 import shlex
 import signal
@@ -22,7 +23,7 @@ DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 3600
 COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
 COVERAGE_FILE = "coverage.dat"
-COMPILE_BYTES = 5 * 2**30  # memory to allow for one compiler of the Verilator build
+COMPILE_BYTES = 2**30  # memory to allow for one compile job of a Verilator build
 
 
 class Test:
@@ -137,23 +138,49 @@ def stop_all(signal_number, _frame):
     os._exit(128 + signal_number)
 
 
-def run_logged(command, log_path, cwd, timeout):
+class Usage:
+    """Exit code, wall-clock and processor time of one command."""
+    def __init__(self):
+        self.code = None
+        self.wall = 0.0
+        self.cpu = 0.0
+        self.peak = 0
+
+
+def run_logged(command, log_path, cwd, timeout, usage=None):
     """Returns the exit code, or None after a time-out."""
+    usage = usage if usage is not None else Usage()
     with open(log_path, "w") as log:
         log.write("$ " + shlex.join(command) + "\n")
         log.flush()
+        start = time.monotonic()
         process = subprocess.Popen(
             command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
             stdin=subprocess.DEVNULL, start_new_session=True)
         running.add(process.pid)
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
         try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+            # wait4 gives the processor time and peak memory of the command with its children.
+            _, status, resources = os.wait4(process.pid, 0)
         finally:
+            timer.cancel()
             running.discard(process.pid)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        usage.wall = time.monotonic() - start
+        usage.cpu = resources.ru_utime + resources.ru_stime
+        usage.peak = resources.ru_maxrss * 1024
+        usage.code = None if expired.is_set() else process.returncode
+        return usage.code
 
 
 # Each testbench top has its file list beside the main one, named after it.
@@ -270,6 +297,10 @@ class Build:
         self.folder = folder
         self.ok = False
         self.reason = ""
+        self.cores = 1
+        self.entries = 0
+        self.usage = Usage()
+        self.reused = False
 
 
 # SHARED VERILATOR BUILDS
@@ -295,14 +326,22 @@ def source_digest(rtl):
     return digest.hexdigest()
 
 
-def shared_build(build, args, model_archive):
+def shared_build(build, args, model_archive, waiting):
     stamp = os.path.join(build.folder, "sources.sha1")
     os.makedirs(build.folder, exist_ok=True)
+    start = time.monotonic()
     with open(build.folder + ".lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
+        try:
+            fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
+        except BlockingIOError:
+            # Another run is making this build, so its cores go back to the runs meanwhile.
+            waiting()
+            fcntl.flock(lock, fcntl.LOCK_EX)
         if (os.path.exists(stamp) and open(stamp).read() == args.sources
                 and os.path.exists(os.path.join(build.folder, "V" + build.top))):
             build.ok = True
+            build.reused = True
+            build.usage.wall = time.monotonic() - start
             return build
         if os.path.exists(stamp):
             os.remove(stamp)
@@ -351,14 +390,31 @@ def compile_model(folder, jobs):
     return [archive], ""
 
 
-def do_build(build, args, check_command, model_archive, slots):
-    with slots:
-        if build.simulator == "verilator":
-            return shared_build(build, args, model_archive)
-        if args.model is None:
-            build.reason = "C model did not compile"
-            return build
-        return build_one(build, args, check_command, model_archive)
+def do_build(build, args, check_command, model_archive, waiting):
+    if build.simulator == "verilator":
+        return shared_build(build, args, model_archive, waiting)
+    if args.model is None:
+        build.reason = "C model did not compile"
+        return build
+    return build_one(build, args, check_command, model_archive)
+
+
+# OPTIMIZATION
+# The level follows from the build's top and options alone, because the test and coverage
+# runs share their builds. -O1 took the build with the default parameters from 148 s to
+# 239 s of processor time and ran its tests 3.3 to 3.8 times faster, which pays back over
+# its many entries. The engine testbench and the builds with parameters run a few short
+# entries, and -O1 would cost them more build time than their runs win back (a minute
+# more to build the engine testbench, 20 s less to run its 18 entries). OPT_SLOW, the
+# code that runs once at the start, stays at -O0.
+FAST_LEVELS = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+QUICK_LEVELS = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+
+def optimization(top, options):
+    if top == TB_TOP and not any(option.startswith("-G") for option in options):
+        return FAST_LEVELS
+    return QUICK_LEVELS
 
 
 def build_one(build, args, check_command, model_archive):
@@ -370,20 +426,18 @@ def build_one(build, args, check_command, model_archive):
             return build
         command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
                    "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
-                   "--timescale", "1ns/1ps", "-j", str(args.compile_jobs), "--output-groups", "0",
+                   "--timescale", "1ns/1ps", "-j", str(build.cores), "--output-groups", "0",
                    # The testbench's tasks and functions are kept out of line (no_inline_task),
                    # and they read the testbench's signals, which Verilator reports as IMPURE.
                    "-Wno-IMPURE",
                    "--top-module", build.top,
                    "-Mdir", build.folder, "-o", "V" + build.top,
-                   # The testbench's C++ is large, and optimizing it costs more build time
-                   # than the short tests win back.
-                   "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+                   "-MAKEFLAGS", optimization(build.top, build.options)]
         command += sources(args, build.top) + model_archive + list(build.options)
     else:
         command = (with_top(check_command, build.top) + sources(args, build.top)
                    + args.model + list(build.options))
-    code = run_logged(command, log, build.folder, BUILD_TIMEOUT)
+    code = run_logged(command, log, build.folder, BUILD_TIMEOUT, build.usage)
     build.ok = code == 0
     if code is None:
         build.reason = f"build timed out, see {os.path.relpath(log, ROOT)}"
@@ -428,11 +482,112 @@ def do_run(test, build, args, run_command, random_init):
         command += sources(args, build.top) + args.model + list(build.options) + plusargs
         if test.random_init:
             command += [word.replace("{seed}", str(test.seed)) for word in random_init]
-    start = time.monotonic()
-    code = run_logged(command, log, test.folder, test.timeout)
-    test.seconds = time.monotonic() - start
+    usage = Usage()
+    code = run_logged(command, log, test.folder, test.timeout, usage)
+    test.seconds = usage.wall
     test.result, test.reason = judge(test, code, log)
     return test
+
+
+# SCHEDULING
+# Builds and runs share the cores of -j. A build takes as many cores as it has compile
+# jobs and a run takes one. Builds go first, the one with the most entries first, at most
+# --builds at a time, and each build's runs are queued the moment it is done. A build
+# starts on the first free core while runs may still hold its other cores, because
+# Verilator's own step is single-threaded, and no run starts until cores are free again.
+def schedule(order, tests, builds, args, build_work, run_work):
+    members = {id(build): [] for build in order}
+    for test in tests:
+        members[id(builds[build_key(test)])].append(test)
+    waiting = sorted(order, key=lambda build: -build.entries)
+    ready = collections.deque()
+    events = queue.Queue()
+    limit = args.builds or len(waiting) or 1
+    free = args.jobs
+    building = 0
+    active = 0
+    stopped = False
+    idle = set()
+
+    def start(kind, item, work):
+        def body():
+            try:
+                events.put((kind, item, work()))
+            except BaseException as error:
+                events.put(("crash", item, error))
+        threading.Thread(target=body, daemon=True).start()
+
+    while waiting or ready or active:
+        while waiting and building < limit and free >= 1 and not stopped:
+            build = waiting.pop(0)
+            free -= build.cores
+            building += 1
+            active += 1
+            start("build", build, lambda build=build: build_work(
+                build, lambda build=build: events.put(("idle", build, None))))
+        while ready and free >= 1 and not stopped:
+            test = ready.popleft()
+            free -= 1
+            active += 1
+            start("run", test, lambda test=test: run_work(test, builds[build_key(test)]))
+        if not active:
+            break
+        kind, item, result = events.get()
+        if kind == "crash":
+            raise result
+        if kind == "idle":
+            # The build waits for another run that makes it, and holds no cores meanwhile.
+            # Should that run fail, this one builds it without cores of its own.
+            idle.add(id(item))
+            free += item.cores
+            building -= 1
+            continue
+        active -= 1
+        if kind == "build":
+            if id(item) not in idle:
+                free += item.cores
+                building -= 1
+            show_build(item)
+            ready.extend(members[id(item)])
+            continue
+        free += 1
+        show_run(item)
+        if args.stop_after_fail and item.result == "FAIL":
+            stopped = True
+
+    # A run stopped after its first failure leaves the other entries unrun.
+    for test in tests:
+        if test.result is None:
+            test.result, test.reason = "NOT-RUN", "not run after the first failure"
+            show_run(test)
+
+
+def build_label(build):
+    shown = [option for option in build.options
+             if option.startswith("-G") or (option.startswith("+define+")
+                                            and not option.startswith("+define+SKIP_"))]
+    return " ".join([build.simulator, build.top] + shown)
+
+
+def show_build(build):
+    if build.reused:
+        shown, detail = "REUSED", ""
+    elif build.ok:
+        shown = "BUILT"
+        detail = (f" ({build.usage.cpu:.0f} s processor, "
+                  f"{build.usage.peak / 2**30:.1f} GiB peak)")
+    else:
+        shown, detail = "BUILD-ERROR", f" ({build.reason})"
+    label = f"{build_label(build)}, {build.entries} {'entry' if build.entries == 1 else 'entries'}"
+    print(f"{shown:<11} {label:<48} {build.usage.wall:7.1f} s{detail}", flush=True)
+
+
+def show_run(test):
+    shown = test.result
+    if test.known is not None:
+        shown = "XPASS" if test.result == "PASS" else "XFAIL"
+    detail = f" ({test.reason})" if test.reason else ""
+    print(f"{shown:<11} {test.label():<48} {test.seconds:7.1f} s{detail}", flush=True)
 
 
 # Other work on the machine, such as the other CI stages, holds memory too, so the
@@ -473,7 +628,9 @@ def main():
     parser.add_argument("--simulator", choices=["any", "main", "verilator"], default="any",
                         help="run only the tests on this simulator")
     parser.add_argument("--builds", type=int, default=0,
-                        help="builds at a time, to bound memory (default all at once)")
+                        help="builds at a time (default all at once)")
+    parser.add_argument("--stop-after-fail", action="store_true",
+                        help="start no further entry once one has failed")
     parser.add_argument("--coverage", action="store_true",
                         help="run every test on Verilator with line, branch and user coverage")
     parser.add_argument("--gate", help="file list of a netlist, run in place of the RTL")
@@ -541,7 +698,7 @@ def main():
         key = build_key(test)
         if key not in builds:
             if key[0] == "verilator":
-                digest = hashlib.sha1(repr((key, args.rtl)).encode()).hexdigest()[:12]
+                digest = hashlib.sha1(repr((key, args.rtl, optimization(key[1], key[2]))).encode()).hexdigest()[:12]
                 folder = os.path.join(args.verilator_builds, f"{key[1]}.{digest}")
             else:
                 digest = hashlib.sha1(repr(key).encode()).hexdigest()[:8]
@@ -560,36 +717,21 @@ def main():
             os.path.join(args.out, "_build", "model_library"), dpi_option)
         if args.model is None:
             print(f"run_tests: {reason}", flush=True)
-    # Tests start as soon as their own build is done, so a slow build holds up no other.
-    # The compiler of the largest file of the testbench's C++ (the test tasks, inlined into
-    # one function per initial block) takes about 4.3 GiB, while Verilator itself holds 1.6 GiB
-    # for the whole build. Verilator would concatenate the files into one unit per compile
-    # job, which takes far more, so every file is compiled on its own (--output-groups 0),
-    # and the Verilator builds that run side by side share the compile jobs that the machine's
-    # memory allows.
+    # Every file of the testbench's C++ is compiled on its own (--output-groups 0), and the
+    # largest compile job took 0.62 GiB, Verilator itself less. The builds that run side by
+    # side share the cores of -j, and the memory still available bounds their compile jobs.
     verilator_builds = sum(build.simulator == "verilator" for build in builds.values())
     side_by_side = min(args.builds or verilator_builds, verilator_builds) or 1
     memory_jobs = max(1, int(free_memory() // (COMPILE_BYTES * side_by_side)))
-    args.compile_jobs = max(1, min(-(-args.jobs // side_by_side), memory_jobs))
-    slots = threading.Semaphore(args.builds or len(builds) or 1)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        pending = {pool.submit(do_build, build, args, check_command, model_archive, slots)
-                   for build in builds.values()}
-        while pending:
-            done, pending = concurrent.futures.wait(
-                pending, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                result = future.result()
-                if isinstance(result, Build):
-                    pending |= {pool.submit(do_run, test, result, args, run_command, random_init)
-                                for test in tests if builds[build_key(test)] is result}
-                    continue
-                test = result
-                shown = test.result
-                if test.known is not None:
-                    shown = "XPASS" if test.result == "PASS" else "XFAIL"
-                detail = f" ({test.reason})" if test.reason else ""
-                print(f"{shown:<11} {test.label():<48} {test.seconds:7.1f} s{detail}", flush=True)
+    compile_jobs = max(1, min(-(-args.jobs // side_by_side), memory_jobs))
+    for test in tests:
+        builds[build_key(test)].entries += 1
+    for build in builds.values():
+        if build.simulator == "verilator":
+            build.cores = compile_jobs
+    schedule(list(builds.values()), tests, builds, args,
+             lambda build, waiting: do_build(build, args, check_command, model_archive, waiting),
+             lambda test, build: do_run(test, build, args, run_command, random_init))
 
     # SUMMARY
     for error in errors:
