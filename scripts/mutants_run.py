@@ -50,9 +50,11 @@ def read_units():
     return units
 
 
-def run_tests(rtl, out, tests, jobs=1):
+def run_tests(rtl, out, tests, jobs=1, stop_after_fail=False):
     command = [sys.executable, RUNNER, "--rtl", rtl, "--out", out, "--table", "all", "--simulator", "main",
                "-j", str(jobs)]
+    if stop_after_fail:
+        command.append("--stop-after-fail")
     for test in sorted(set(tests)):
         command += ["--only", test]
     with open(out + ".log", "w") as log:
@@ -111,14 +113,18 @@ def run_mutant(mutant, out, baseline):
         return mutant
     if mutant.test == "proof":
         return prove_mutant(mutant, rtl, folder)
-    results = run_tests(rtl, os.path.join(folder, "test"), [mutant.test])
+    # A mutant is killed by its first failing entry, so the entries after it are not run.
+    # A time-out or a build error is no kill, and the entries after it still run.
+    results = run_tests(rtl, os.path.join(folder, "test"), [mutant.test], stop_after_fail=True)
     rows = [row for row in results or [] if "result" in row]
     outcomes = {row["result"] for row in rows}
     if not rows or any("error" in row for row in results):
         mutant.outcome, mutant.detail = "error", "the test runner found no test"
     elif "FAIL" in outcomes:
         mutant.outcome = "killed"
-    elif outcomes & {"BUILD-ERROR", "TIMEOUT"}:
+        mutant.detail = ", ".join(f"{row['name']} seed {row['seed']}" for row in rows
+                                  if row["result"] == "FAIL")
+    elif outcomes & {"BUILD-ERROR", "TIMEOUT", "NOT-RUN"}:
         mutant.outcome = "error"
         mutant.detail = ", ".join(sorted({f"{row['result']} {row['reason']}" for row in rows
                                           if row["result"] != "PASS"}))
