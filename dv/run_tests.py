@@ -534,6 +534,11 @@ def schedule(order, tests, builds, args, build_work, run_work):
             break
         kind, item, result = events.get()
         if kind == "crash":
+            for pid in list(running):
+                try:
+                    os.killpg(pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
             raise result
         if kind == "idle":
             # The build waits for another run that makes it, and holds no cores meanwhile.
