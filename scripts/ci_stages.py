@@ -9,19 +9,22 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
 # STAGES
-# Each stage runs its own jobs on a share of the cores. The shares add up to one and a
-# half machines, so that a stage that ends early leaves few cores idle, while the proofs
-# and tests, which have wall-clock limits, still get most of a core each. The coverage
-# stage is the longest and starts first.
+# Each stage runs its own jobs on a share of the cores. The shares follow the processor
+# time of each stage, about an hour for coverage, 40 minutes for the tests, 27 for the
+# planted bugs and 17 for the proofs, so that the long stages end at about the same time.
+# The proofs keep two jobs because their longest proof sets their wall-clock time. The
+# shares add up to more than one machine, so that a stage that ends early leaves few cores
+# idle. Coverage starts first, so that it takes the lock of the Verilator build that it
+# shares with the tests and builds it with its own jobs.
 SHARES = {
     "coverage": 0.5,
     "test": 0.375,
-    "mutants": 0.375,
+    "mutants": 0.25,
     "formal": 0.25,
     "lint": 0.25,
     "elab": 0.125,
 }
-ORDER = ["coverage", "formal", "mutants", "test", "lint", "elab"]
+ORDER = ["coverage", "test", "mutants", "formal", "lint", "elab"]
 
 
 class Stage:
