@@ -407,14 +407,18 @@ def do_build(build, args, check_command, model_archive, waiting):
 # entries, and -O1 would cost them more build time than their runs win back (a minute
 # more to build the engine testbench, 20 s less to run its 18 entries). OPT_SLOW, the
 # code that runs once at the start, stays at -O0.
-FAST_LEVELS = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
-QUICK_LEVELS = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# At -O0 the compiler spends much of its time on what every file includes, so those
+# builds join their C++ into two units, which took a build from 129 s to 106 s of
+# processor time and 0.7 GiB a job. At -O1 the units made no difference.
+FAST_BUILD = ("OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1", "0")
+QUICK_BUILD = ("OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0", "2")
 
 
 def optimization(top, options):
+    """Returns the make flags and the number of compile units (0 for one per file)."""
     if top == TB_TOP and not any(option.startswith("-G") for option in options):
-        return FAST_LEVELS
-    return QUICK_LEVELS
+        return FAST_BUILD
+    return QUICK_BUILD
 
 
 def build_one(build, args, check_command, model_archive):
@@ -426,13 +430,14 @@ def build_one(build, args, check_command, model_archive):
             return build
         command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
                    "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
-                   "--timescale", "1ns/1ps", "-j", str(build.cores), "--output-groups", "0",
+                   "--timescale", "1ns/1ps", "-j", str(build.cores),
+                   "--output-groups", optimization(build.top, build.options)[1],
                    # The testbench's tasks and functions are kept out of line (no_inline_task),
                    # and they read the testbench's signals, which Verilator reports as IMPURE.
                    "-Wno-IMPURE",
                    "--top-module", build.top,
                    "-Mdir", build.folder, "-o", "V" + build.top,
-                   "-MAKEFLAGS", optimization(build.top, build.options)]
+                   "-MAKEFLAGS", optimization(build.top, build.options)[0]]
         command += sources(args, build.top) + model_archive + list(build.options)
     else:
         command = (with_top(check_command, build.top) + sources(args, build.top)
@@ -722,9 +727,8 @@ def main():
             os.path.join(args.out, "_build", "model_library"), dpi_option)
         if args.model is None:
             print(f"run_tests: {reason}", flush=True)
-    # Every file of the testbench's C++ is compiled on its own (--output-groups 0), and the
-    # largest compile job took 0.62 GiB, Verilator itself less. The builds that run side by
-    # side share the cores of -j, and the memory still available bounds their compile jobs.
+    # The largest compile job took 0.7 GiB, Verilator itself less. The builds that run side
+    # by side share the cores of -j, and the memory still available bounds their compile jobs.
     verilator_builds = sum(build.simulator == "verilator" for build in builds.values())
     side_by_side = min(args.builds or verilator_builds, verilator_builds) or 1
     memory_jobs = max(1, int(free_memory() // (COMPILE_BYTES * side_by_side)))
