@@ -63,7 +63,7 @@ seg-figures:
 # COVERAGE
 # Every list but the long runs, on the small table, on Verilator with coverage, then the report.
 # Two builds run at a time, with two compile jobs each at JOBS=4. A compile job takes at
-# most 0.7 GiB, so memory does not bound them.
+# most 0.8 GiB, so memory does not bound them.
 COVERAGE_OUT ?= build/coverage
 COVERAGE_LISTS := $(filter-out %/long.list %/known_failures.list,$(wildcard dv/tests/*.list))
 

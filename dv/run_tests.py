@@ -409,7 +409,7 @@ def do_build(build, args, check_command, model_archive, waiting):
 # code that runs once at the start, stays at -O0.
 # At -O0 the compiler spends much of its time on what every file includes, so those
 # builds join their C++ into two units, which took a build from 129 s to 106 s of
-# processor time and 0.7 GiB a job. At -O1 the units made no difference.
+# processor time, at up to 0.8 GiB a job. At -O1 the units made no difference.
 FAST_BUILD = ("OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1", "0")
 QUICK_BUILD = ("OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0", "2")
 
@@ -727,7 +727,7 @@ def main():
             os.path.join(args.out, "_build", "model_library"), dpi_option)
         if args.model is None:
             print(f"run_tests: {reason}", flush=True)
-    # The largest compile job took 0.7 GiB, Verilator itself less. The builds that run side
+    # The largest compile job took 0.8 GiB, Verilator itself less. The builds that run side
     # by side share the cores of -j, and the memory still available bounds their compile jobs.
     verilator_builds = sum(build.simulator == "verilator" for build in builds.values())
     side_by_side = min(args.builds or verilator_builds, verilator_builds) or 1
