@@ -10,7 +10,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
 # STAGES
 # Each stage runs its own jobs on a share of the cores. The shares follow the processor
-# time of each stage, about an hour for coverage, 40 minutes for the tests, 27 for the
+# time of each stage, about 53 minutes for coverage, 40 for the tests, 27 for the
 # planted bugs and 17 for the proofs, so that the long stages end at about the same time.
 # The proofs keep two jobs because their longest proof sets their wall-clock time. The
 # shares add up to more than one machine, so that a stage that ends early leaves few cores
