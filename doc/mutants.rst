@@ -6,7 +6,8 @@ must catch. The mutant script applies a row only to a copy of the RTL under
 ``build/mutants/``, never to ``rtl/`` itself, and runs the row's catching test
 on that copy. A failing test, a failed assertion or the testbench's cycle
 watchdog kills the mutant. A build error or a wall-clock time-out is an error,
-not a kill.
+not a kill. A mutant's run stops at its first failing entry, and a mutant that
+survives runs every entry of its test.
 
 A row whose catching test is ``proof`` has no test that could tell it from
 the design. It is closed by a proof that the copy is equivalent to the RTL,

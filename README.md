@@ -354,16 +354,22 @@ Against the architecture's estimates (not targets), `make synth` reports:
   bus segment slot is shifted in place, so a scan that passes through the
   open slot while a pattern set streams changes the mode bit by bit. The
   specification says so. An update stage would cost about 25 flip-flops.
-- **Verilator build.** The testbench's C++ is compiled without optimization
-  to keep the build short. Verilator inlines every test of a group into one
-  function, and the largest (the packet-network tests) takes about 4.3 GiB to
-  compile. Verilator would concatenate the files into one unit per compile
-  job, which took up to 9 GiB a job, so the test runner compiles every file on
-  its own and bounds the compile jobs of builds that run side by side by the
-  memory available. A build with parameters leaves out the groups that none of
-  its tests belongs to, which cut its C++ from about 240 MB to as little as
-  90 MB. The build with the default parameters keeps every group, and it
-  serves both the Verilator entries of `make test` and `make coverage`.
+- **Verilator build.** Every task and function of the testbench, its models
+  and its checkers is kept out of line, with its loops rolled, so the build
+  with the default parameters writes about 22 MB of C++ (no file above
+  2.5 MB) in place of 371 MB, and a compile job takes under 1 GiB. That build
+  is compiled at -O1, because its tests run 3.3 to 3.8 times faster than at
+  -O0, which repays its longer build (about 4 minutes of processor time)
+  over its 183 coverage entries. The engine testbench and the builds with
+  parameters run few and short entries, so they stay at -O0 with their C++
+  joined into two compile units, about 1.5 to 2 minutes each. The level
+  follows from a build's options alone, so the Verilator entries of `make
+  test` and `make coverage` share the default build. A build with parameters
+  leaves out the test groups that none of its tests belongs to. The test
+  runner starts the build with the most entries first, at most two at a time
+  in coverage, and starts each build's runs as soon as it is done. Each build
+  still compiles Verilator's own runtime files, about 14 s of processor time
+  a build.
 - **CI time.** The last `.ci/run` on a fresh clone with an empty HOME, on
   eight cores, took 2 minutes for lint, 6 seconds for elaboration, 20 for
   the proofs (17 minutes of processor time), 29 for the tests (71) and 29
