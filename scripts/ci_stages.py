@@ -70,7 +70,9 @@ def minutes(seconds):
 def main():
     parser = argparse.ArgumentParser(description="Runs the CI stages side by side and times each.")
     parser.add_argument("stages", nargs="+", choices=ORDER)
-    parser.add_argument("--cores", type=int, default=os.cpu_count() or 1)
+    # The cores this process may run on, which a container or taskset can make fewer than
+    # the machine's.
+    parser.add_argument("--cores", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--logs", default=os.path.join(ROOT, "build", "ci"))
     args = parser.parse_args()
     os.makedirs(args.logs, exist_ok=True)
