@@ -174,7 +174,7 @@ test per group also under Verilator.
 | Fail entries in memory | 399 entries into a buffer across 4 KB boundaries, no burst across one, every entry equal to the C model's | no burst across 4 KB, the C model | `make test` (`fbm_mem_boundary`) |
 | Scheduler grants, four requests in one cycle, a budget that never binds | granted 11, 12, 13 and 14 cycles after the Update-DR, one to four cycles after their requests, every March C- group in 10N cycles | each grant within five cycles, 10N + 64 | `make test` (`sched_four`) |
 | Scheduler with a budget that binds | the running weight at the ports reaches the budget and never exceeds it, every grant in the C model's cycle and order | never above the budget, arrival order | `make test` (`sched_binding`) |
-| Line and branch coverage of the RTL | 97.8 % of lines (899 of 919), 99.8 % of branches (635 of 636), all 87 cover points hit, with the exclusions of `dv/coverage/exclusions.txt` | at least 90 % | `make coverage` |
+| Line and branch coverage of the RTL | 97.2 % of lines (1,052 of 1,082), 99.0 % of branches (782 of 790), all 127 cover points hit, with the exclusions of `dv/coverage/exclusions.txt` | at least 90 % | `make coverage` |
 | Planted bugs | 43 of 50 killed, 7 proved equivalent, none waived | every row killed or proved, at most two waived | `make mutants` |
 
 The layout of `make pnr` holds 128,296 cells (1.89 mm² of cells, 64.8 % of a
@@ -310,8 +310,12 @@ Against the architecture's estimates (not targets), `make synth` reports:
 - **Cipher lines in coverage.** Verilator 5.052 counts no case arm that
   leaves a function by `return`, so the 16 S-box arms of the cipher read as
   uncovered although every test with a challenge runs them. The same holds
-  for four lines of the collar's background function. They are counted as
-  missed, not excluded.
+  for four lines of the collar's background function. The fail-bitmap unit's
+  three width functions run only at elaboration, so their 10 lines and 6
+  branches read as uncovered too. One branch of the scheduler's assertion
+  logic, taken when its configuration is shifted while a request waits or a
+  group runs, is never reached, because no test does that. All of these are
+  counted as missed, not excluded.
 - **Planted-bug draw.** The draw on the logic BIST took its files when the
   port multiplexers still sat in `shk_top`. One of its four rows fell on a
   line of the top that is not logic BIST logic (the controllers' start
@@ -370,18 +374,6 @@ Against the architecture's estimates (not targets), `make synth` reports:
   in coverage, and starts each build's runs as soon as it is done. Each build
   still compiles Verilator's own runtime files, about 14 s of processor time
   a build.
-- **CI time.** The last `.ci/run` on a fresh clone with an empty HOME, on
-  eight cores, took 2 minutes for lint, 6 seconds for elaboration, 20 for
-  the proofs (17 minutes of processor time), 29 for the tests (71) and 29
-  for the planted bugs (65). Its coverage stage builds 13 Verilator models
-  two at a time, with two compile jobs each because of the memory a job
-  takes, and its tests wait until every build is done, so it had not ended
-  50 minutes after the start. The whole run is therefore above an hour,
-  against the half hour aimed at, and its processor time of about three and
-  a half hours is too much for a two-core machine to stay inside CI's two
-  hours with certainty. Running the coverage tests as their builds finish,
-  and fewer parameter builds in coverage, are the next steps.
-
 ## Building and testing
 
 The test command, which CI runs:
@@ -392,6 +384,18 @@ It runs the make targets of the same names side by side, gives each a share
 of the cores and prints each stage's wall-clock and processor time. `make
 lint test elab mutants formal coverage` runs the same checks one after the
 other.
+
+The last `.ci/run` on a fresh clone with an empty HOME took 17 minutes 50
+seconds on eight cores and used 116 minutes of processor time:
+
+| Stage | Wall clock | Processor time |
+| --- | --- | --- |
+| coverage | 17:44 | 51:28 |
+| test | 10:56 | 32:47 |
+| mutants | 13:12 | 22:40 |
+| formal | 8:44 | 7:44 |
+| lint | 1:37 | 0:51 |
+| elab | 0:02 | 0:02 |
 
 A test group is a file `dv/tests/GROUP_tests.svh` with a task
 `run_GROUP_test`, which `dv/tb/shk_tb.sv` includes and calls, and a list
