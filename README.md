@@ -336,7 +336,11 @@ Against the architecture's estimates (not targets), `make synth` reports:
   cycles in a row, and the same proof with a bound of 23 fails. Neither bound
   has an assertion in simulation. The fail-bitmap proof bounds the room bit
   on the pins only, so that a failing read waits for at most three more
-  entries of the writer is not proved. The uploaded and dropped counts and
+  entries of the writer is not proved. The writer's proof does not show that
+  the write channel takes turns between the two writers: its result writer,
+  like the sequencer's, leaves a cycle idle between bursts, so the diagnosis
+  writer always gets in, and a copy of the writer without the turn-taking
+  still passed the proof. The uploaded and dropped counts and
   `FBM_DROPPED` are driven to 65,535 in `make test` (`fbm_count_dropped`,
   `fbm_count_uploaded`, `fbm_count_reset`), but `FBM_WRITTEN` reaches its limit
   only in `fbm_count_written`, which takes about 550,000 cycles and runs in
