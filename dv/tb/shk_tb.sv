@@ -214,7 +214,9 @@ module shk_tb
   // Every task and function of the included files carries no_inline_task. Verilator would
   // otherwise copy each one into every caller and unroll its loops there, which made the
   // C++ of a build eight times larger. A function that a declaration calls as a constant
-  // function cannot carry it.
+  // function cannot carry it. Verilator orders a block only by what the block itself reads,
+  // so a clocked or combinational block reads the design's ports directly and passes them
+  // to such a function as arguments.
   `include "tb_util.svh"
   `include "tap_driver.svh"
   `include "setup_net.svh"
