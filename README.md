@@ -362,10 +362,13 @@ Against the architecture's estimates (not targets), `make synth` reports:
   bus segment slot is shifted in place, so a scan that passes through the
   open slot while a pattern set streams changes the mode bit by bit. The
   specification says so. An update stage would cost about 25 flip-flops.
-- **Verilator build.** Every task and function of the testbench, its models
-  and its checkers is kept out of line, with its loops rolled, so the build
-  with the default parameters writes about 22 MB of C++ (no file above
-  2.5 MB) in place of 371 MB, and a compile job takes under 1 GiB. That build
+- **Verilator build.** The testbench's tasks and functions, and those of the
+  memory and core models and most checkers, are kept out of line, with the
+  models' loops rolled, so the build with the default parameters writes
+  about 22 MB of C++ (no file above 2.5 MB) in place of 371 MB, and a compile
+  job takes under 1 GiB. The AXI and OTP models stay inlined, because
+  Verilator orders a block only by what the block itself reads, and out of
+  line their functions read the design's ports too late. The default build
   is compiled at -O1, because its tests run 3.3 to 3.8 times faster than at
   -O0, which repays its longer build (about 4 minutes of processor time)
   over its 183 coverage entries. The engine testbench and the builds with
@@ -378,6 +381,7 @@ Against the architecture's estimates (not targets), `make synth` reports:
   in coverage, and starts each build's runs as soon as it is done. Each build
   still compiles Verilator's own runtime files, about 14 s of processor time
   a build.
+
 ## Building and testing
 
 The test command, which CI runs:
