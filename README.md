@@ -405,6 +405,12 @@ seconds on eight cores and used 116 minutes of processor time:
 | lint | 1:37 | 0:51 |
 | elab | 0:02 | 0:02 |
 
+The same run held to two cores of that machine (`taskset -c 0,1`, which the
+stages take as two cores) passed in 74 minutes with 124 minutes of processor
+time, against CI's limit of 120 minutes. Coverage ended last. It gets one job
+of the two, so once the other stages have ended one core stays idle for its
+last 25 minutes.
+
 A test group is a file `dv/tests/GROUP_tests.svh` with a task
 `run_GROUP_test`, which `dv/tb/shk_tb.sv` includes and calls, and a list
 `dv/tests/GROUP.list`. Its tests are named `GROUP_...`, because the test runner
