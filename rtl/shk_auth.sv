@@ -47,17 +47,22 @@ module shk_auth
   logic challenge_valid_r;
   logic capture_id;
   logic capture_challenge;
-  logic field_keep;
+  logic field_load;
+  logic [AUTH_BLOCK_W-1:0] field_nxt;
 
   assign capture_id = i_scan.capture && identity_sel_r;
   assign capture_challenge = i_scan.capture && !identity_sel_r && challenge_valid_r;
-  assign field_keep = !i_scan.capture && !i_scan.shift;
+  assign field_load = i_scan.capture || i_scan.shift;
+
+  // A plain enable, so that the field gets a clock gate.
+  assign field_nxt = ({AUTH_BLOCK_W{capture_id}} & i_auth_id)
+    | ({AUTH_BLOCK_W{capture_challenge}} & challenge_r)
+    | ({AUTH_BLOCK_W{i_scan.shift}} & {i_scan.tdi, field_r[AUTH_BLOCK_W-1:1]});
 
   always_ff @(posedge clk) begin
-    field_r <= ({AUTH_BLOCK_W{capture_id}} & i_auth_id)
-      | ({AUTH_BLOCK_W{capture_challenge}} & challenge_r)
-      | ({AUTH_BLOCK_W{i_scan.shift}} & {i_scan.tdi, field_r[AUTH_BLOCK_W-1:1]})
-      | ({AUTH_BLOCK_W{field_keep}} & field_r);
+    if (field_load) begin
+      field_r <= field_nxt;
+    end
   end
 
   assign o_tdo = head_r[0];
