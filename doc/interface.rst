@@ -1886,6 +1886,40 @@ cycles later. A program request sets the bits that are 1 in ``o_otp_wdata``.
 The block issues no new request until the previous read has returned or, for
 a program, until ``i_otp_ready`` is high again.
 
+The fuse manager decides each request in the cycle before it raises
+``o_otp_req`` and holds the decision in a register, so every request leaves
+one cycle later than in release 1.2. The addresses and the order of the
+requests are unchanged. The request cycles are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Raised in
+   * - First read of a load (word 0)
+     - cycle 26 of the load
+   * - Read of word 1, word 0 returned in cycle t
+     - t+2
+   * - Any other read after a read returned in cycle t
+     - t+2 at the earliest
+   * - Read-back of a program word, ``i_otp_ready`` ended the program in
+       cycle r
+     - r+3
+   * - Next program word, its read-back returned in cycle t
+     - t+4 at the earliest
+
+The load spends its cycles 0 to 23 clearing its table of records, one memory
+a cycle, which also lets a read taken before ``i_rst_n`` return. A decided
+request that has not been raised is dropped by ``i_rst_n`` and by a restarted
+load, and by nothing else. A change of master and ``i_trst_n`` therefore leave
+a running load's requests as they are (a restart only follows a chain SIB
+that closes, see Locks, and that SIB is locked while the loader owns the
+chain).
+
+With OTP read latency 8 and ``i_otp_ready`` always high, a full-fuse load
+ends in cycle 1,599 on the default memory table and in cycle 1,257 on the
+small table of the tests (``fuse_load_timing``, ``make test``).
+
 In-system sequencer
 -------------------
 

@@ -246,6 +246,7 @@ module shk_rep
   // OTP PORT
   logic otp_flush;
   logic otp_need;
+  logic otp_want;
   logic otp_ahead;
   logic [OTP_ADDR_W-1:0] otp_addr;
   logic [FUSE_POS_W-1:0] window_pos;
@@ -268,6 +269,7 @@ module shk_rep
     .i_rst_n(i_rst_n),
     .i_flush(otp_flush),
     .i_need(otp_need),
+    .i_want(otp_want),
     .i_ahead(otp_ahead),
     .i_addr(otp_addr),
     .i_pos(window_pos),
@@ -386,7 +388,7 @@ module shk_rep
     end
   end
 
-  assign window_span = (LEFT_W + 1)'(ptr_nxt[WORD_BIT_W-1:0]) + (LEFT_W + 1)'(left_nxt);
+  assign window_span = (LEFT_W + 1)'(ptr_r[WORD_BIT_W-1:0]) + (LEFT_W + 1)'(left_r);
 
   // APPLY
   // The engine shows a slot's solution two cycles after the slot is set, so a memory that
@@ -480,7 +482,6 @@ module shk_rep
   always_comb begin
     ptr_nxt = ptr_r;
     otp_need = 1'b0;
-    otp_ahead = 1'b0;
     unique case (mode_r)
       M_PARSE, M_CHAIN: begin
         if (chain_jump) begin
@@ -494,10 +495,8 @@ module shk_rep
         end
         if (mode_r == M_PARSE && !ptr_end) begin
           otp_need = ptr_nxt < FUSE_END;
-          otp_ahead = 1'b1;
         end else begin
           otp_need = left_nxt != '0;
-          otp_ahead = window_span > (LEFT_W + 1)'(OTP_DATA_W);
         end
       end
       default: ;
@@ -505,9 +504,29 @@ module shk_rep
     otp_addr = ptr_nxt[FUSE_POS_W-2:WORD_BIT_W];
     if (mode_r == M_PROGRAM) begin
       otp_need = prog_need;
-      otp_ahead = prog_ahead;
       otp_addr = prog_read_addr;
     end
+  end
+
+  // The request is decided a cycle after otp_need, from the registered position.
+  always_comb begin
+    otp_want = 1'b0;
+    otp_ahead = 1'b0;
+    unique case (mode_r)
+      M_PARSE: begin
+        otp_want = ~ptr_end;
+        otp_ahead = 1'b1;
+      end
+      M_CHAIN: begin
+        otp_want = left_r != '0;
+        otp_ahead = window_span > (LEFT_W + 1)'(OTP_DATA_W);
+      end
+      M_PROGRAM: begin
+        otp_want = 1'b1;
+        otp_ahead = prog_ahead;
+      end
+      default: ;
+    endcase
   end
 
   // A reload starts from an empty window, as the power-on load does.

@@ -444,18 +444,30 @@ module shk_rep_prog
   end
 
   // OUTPUTS
-  // The scan reads on ahead; a read-back wants its own word only.
+  // The scan reads on ahead; a read-back wants its own word only. The scan's next position
+  // is formed apart from ptr_nxt, so that a Program start does not reach the read window.
+  logic [FUSE_POS_W-1:0] scan_nxt;
+
+  always_comb begin
+    scan_nxt = ptr_r;
+    if (ptr_r >= FUSE_END) begin
+      scan_nxt = skip_end_r;
+    end else if (i_hit) begin
+      scan_nxt = ptr_r + 1'b1;
+    end
+  end
+
   always_comb begin
     o_need = 1'b0;
     o_ahead = 1'b0;
-    o_addr = ptr_nxt[FUSE_POS_W-2:WORD_BIT_W];
+    o_addr = scan_nxt[FUSE_POS_W-2:WORD_BIT_W];
     o_pos = ptr_r;
     if (flush_r == FL_VERIFY) begin
       o_need = 1'b1;
       o_addr = flush_word_r;
       o_pos = {1'b0, flush_word_r, WORD_BIT_W'(0)};
     end else if (phase_r == PH_SCAN) begin
-      o_need = ptr_nxt < FUSE_END;
+      o_need = scan_nxt < FUSE_END;
       o_ahead = 1'b1;
     end
   end
@@ -486,6 +498,8 @@ module shk_rep_prog
     flush_r == FL_PROGRAM && $past(flush_r) == FL_VERIFY |-> $past(word_ok));
   a_mem_in_table : assert property (@(posedge clk) disable iff (!i_rst_n)
     encode_r != ENC_IDLE |-> i_mem < MEM_W'(NUM_MEMS));
+  a_scan_next : assert property (@(posedge clk) disable iff (!i_rst_n)
+    phase_r == PH_SCAN |-> scan_nxt == ptr_nxt);
   a_head_in_index : assert property (@(posedge clk) disable iff (!i_rst_n)
     encode_r == ENC_HEAD |-> count_r <= 3'(MEM_W));
 
