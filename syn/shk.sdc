@@ -20,16 +20,17 @@ set_output_delay -clock clk -min -0.2 [all_outputs]
 
 # RESET
 # The synchronous reset reaches every register, and its buffer tree is only
-# built in placement, so it gets its delays once the design has rows. Synthesis
-# has no OpenROAD database and the layout's first step has no rows, so both
-# time data pins only. The layout reads this file again at the end of the
-# floorplan, after the floorplan's own repair, and the constraints written
-# there carry the reset delays into placement and every later step.
-set reset_timed 0
+# built in placement. The layout's first step has no rows, so it times data
+# pins only. The layout reads this file again at the end of the floorplan,
+# after the floorplan's own repair, and the constraints written there carry
+# the reset delays into placement and every later step. Synthesis times the
+# reset, because it opens the clock gates and an enable without timing keeps
+# its multiplexer.
+set reset_timed 1
 if {[llength [info commands ord::get_db_block]] > 0} {
   set block [ord::get_db_block]
-  if {$block ne "NULL" && [llength [$block getRows]] > 0} {
-    set reset_timed 1
+  if {$block eq "NULL" || [llength [$block getRows]] == 0} {
+    set reset_timed 0
   }
 }
 if {$reset_timed} {
