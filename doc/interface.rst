@@ -1916,9 +1916,10 @@ a running load's requests as they are (a restart only follows a chain SIB
 that closes, see Locks, and that SIB is locked while the loader owns the
 chain).
 
-With OTP read latency 8 and ``i_otp_ready`` always high, a full-fuse load
-ends in cycle 1,599 on the default memory table and in cycle 1,257 on the
-small table of the tests (``fuse_load_timing``, ``make test``).
+With OTP read latency 8 and ``i_otp_ready`` always high, the longest of the
+full-fuse images of ``fuse_load_timing`` (``make test``) loads by cycle 1,599
+on the default memory table and by cycle 1,257 on the small table of the
+tests. How long a load takes depends on the records the fuse holds.
 
 In-system sequencer
 -------------------

@@ -63,7 +63,13 @@ Tests
        ``fuse_load_resets``, ``fuse_program_reset``, ``fuse_verify_program``,
        ``fuse_two_rounds``, ``fuse_full``, ``fuse_mismatch``,
        ``fuse_mismatch_reload``, ``fuse_leftover_boundary``,
-       ``fuse_refusals``, ``fuse_repair_flow``, ``fuse_analysis_busy``
+       ``fuse_refusals``, ``fuse_repair_flow``, ``fuse_analysis_busy``,
+       ``fuse_request_boundary`` (``i_rst_n``, ``i_trst_n`` and a sequence
+       start in the cycle in which an OTP request is decided but not yet
+       raised). The OTP model checks the request timing in every test: word 0
+       in cycle 2 of a load, word 1 two cycles after word 0 returns, and no
+       read or program request before the second cycle after what it waits
+       for.
    * - Sequencer and registers
      - ``ist_regs_header``, ``ist_regs``, ``ist_regs_misaligned``,
        ``ist_play_stream``, ``ist_result_outstanding``,
@@ -182,6 +188,28 @@ Tests
    * - Reset from unknown state
      - ``gate_reset_x`` (every control output known after reset, also run
        on the netlist by ``make gate``)
+   * - Shifts through gated clocks
+     - ``gate_gated_shift`` (configuration segments of the global slot, two
+       nodes, a controller, a fault FIFO, three collars and the loader written
+       with a random value and its complement, read back, and read again after
+       they sat closed, then a fuse image from the C encoder with records for
+       three memories of each controller, a skip record and an overridden
+       record, loaded by a reset, every memory's shadow value read over the
+       TAP against the C decoder, a new chain shifted in and read back with
+       short configuration segments in the same path, and a close at
+       Update-DR that starts no load)
+   * - Reset in mid-traffic
+     - ``gate_reset_traffic`` (``i_rst_n`` while the sequencer fetches and
+       plays a pattern set on lane 0, controller 0 runs a March and an IDCODE
+       scan waits in Shift-DR, with every control output known and at its
+       reset value while the reset is sampled, an APB read and a TCK edge in
+       the first cycle after it, system reads on every memory that are
+       dropped until the load ends and taken in the first ready cycle, the
+       load ending with the C decoder's content, and a pattern set from the
+       pins)
+
+The gate tests reach the design through its ports only, so that ``make
+gate`` can run them on the netlist.
 
 The split six-core tests run cores 0 to 2 on segment 0 and cores 4 to 6 on
 segment 1 with ``P = 24``, 6-word mask slices and every clock controller at

@@ -1,5 +1,64 @@
 // Fuse-manager tests: power-on load, Apply and Program against the C fuse model.
 
+// OTP MODEL FINDINGS
+// The model only keeps its findings, and this block reports them in every
+// test. The second simulator cannot build a call from the model into tb_error.
+int otp_errors_reported = 0;
+
+always @(negedge clk) begin
+  while (otp_errors_reported < u_otp.errors.size()) begin
+    tb_error(u_otp.errors[otp_errors_reported]);
+    otp_errors_reported++;
+  end
+end
+
+// REQUEST LOG
+// Requests the OTP model took, with their cycles counted from a base cycle
+typedef struct {
+  bit write;
+  int addr;
+  longint raised;
+  longint taken;
+  longint returned;
+} fuse_request_t;
+
+function automatic void fuse_requests(input longint base, input longint from,
+                                      output fuse_request_t list[$]); /*verilator no_inline_task*/
+  list.delete();
+  for (int i = 0; i < u_otp.access_count(); i++) begin
+    fuse_request_t request;
+    if (u_otp.access_raised(i) < from) continue;
+    request.write = u_otp.access_write(i);
+    request.addr = u_otp.access_addr(i);
+    request.raised = u_otp.access_raised(i) - base;
+    request.taken = u_otp.access_taken(i) - base;
+    request.returned = request.write ? -1 : u_otp.access_returned(i) - base;
+    list.push_back(request);
+  end
+endfunction
+
+function automatic string fuse_request_text(fuse_request_t request); /*verilator no_inline_task*/
+  return $sformatf("%s of word %0d raised in %0d, taken in %0d, returned in %0d",
+                   request.write ? "program" : "read", request.addr, request.raised,
+                   request.taken, request.returned);
+endfunction
+
+function automatic void fuse_compare_requests(fuse_request_t seen[$], fuse_request_t expected[$],
+                                              string step); /*verilator no_inline_task*/
+  for (int i = 0; i < seen.size() && i < expected.size(); i++) begin
+    if (seen[i].write != expected[i].write || seen[i].addr != expected[i].addr ||
+        seen[i].raised != expected[i].raised || seen[i].taken != expected[i].taken ||
+        seen[i].returned != expected[i].returned) begin
+      tb_error($sformatf("%s: request %0d is a %s, expected a %s", step, i,
+                         fuse_request_text(seen[i]), fuse_request_text(expected[i])));
+      return;
+    end
+  end
+  if (seen.size() != expected.size()) begin
+    tb_error($sformatf("%s: %0d requests, expected %0d", step, seen.size(), expected.size()));
+  end
+endfunction
+
 // FUSE IMAGES
 // A random value in repair value format with the given enables, fields within
 // the memory's widths
@@ -123,6 +182,30 @@ task automatic fuse_test_and_apply(input int c); /*verilator no_inline_task*/
 endtask
 
 // LOAD
+localparam int FIRST_READ_CYCLE = 26;  // as in the OTP model
+localparam int WORD1_GAP = 2;  // from the rvalid of word 0 to the read of word 1
+
+// Word 0 in cycle 2 of the load, and word 1 two cycles after word 0 returned
+function automatic void fuse_check_first_reads(string step); /*verilator no_inline_task*/
+  fuse_request_t list[$];
+  fuse_requests(u_otp.load_start, u_otp.load_start, list);
+  if (list.size() < 2 || list[0].write || list[0].addr != 0 || list[1].write ||
+      list[1].addr != 1) begin
+    tb_error($sformatf("%s: the load does not begin with reads of words 0 and 1", step));
+    return;
+  end
+  $display("%s: word 0 raised in cycle %0d, word 1 %0d cycles after word 0 returned", step,
+           list[0].raised, list[1].raised - list[0].returned);
+  if (list[0].raised != FIRST_READ_CYCLE) begin
+    tb_error($sformatf("%s: word 0 raised in cycle %0d of the load, expected cycle %0d", step,
+                       list[0].raised, FIRST_READ_CYCLE));
+  end
+  if (list[1].raised - list[0].returned != WORD1_GAP) begin
+    tb_error($sformatf("%s: word 1 raised %0d cycles after word 0 returned, expected %0d", step,
+                       list[1].raised - list[0].returned, WORD1_GAP));
+  end
+endfunction
+
 task automatic test_fuse_load_timing(); /*verilator no_inline_task*/
   int worst = 0;
   int worst_mix = 0;
@@ -135,6 +218,7 @@ task automatic test_fuse_load_timing(); /*verilator no_inline_task*/
     fuse_load_image();
     $display("%s: %0d bits used, load ended in cycle %0d", fuse_mix_name(mix), repair_fuse_used,
              repair_load_cycles);
+    fuse_check_first_reads(fuse_mix_name(mix));
     if (repair_load_error) tb_error("the fuse model finds an error in its own image");
     if (u_otp.read_count < OTP_WORDS) begin
       tb_error($sformatf("the load read %0d OTP words", u_otp.read_count));
@@ -152,8 +236,9 @@ task automatic test_fuse_load_timing(); /*verilator no_inline_task*/
       worst_mix = mix;
     end
   end
-  $display("longest load at OTP latency 8: cycle %0d (%s), limit %0d", worst,
-           fuse_mix_name(worst_mix), LOAD_LIMIT);
+  $display("full fuse on the %s table, OTP latency 8 and ready high: the load ends in cycle %0d %s",
+           REPAIR_DEFAULT_TABLE ? "default" : "small", worst,
+           $sformatf("at the longest (%s), limit %0d", fuse_mix_name(worst_mix), LOAD_LIMIT));
 endtask
 
 // Good records, then a bad one, then more good ones that must not load
@@ -969,6 +1054,185 @@ task automatic test_fuse_analysis_busy(); /*verilator no_inline_task*/
   mem_open(none);
 endtask
 
+// REQUESTS AROUND A PENDING DECISION
+// A request is decided one cycle before o_otp_req rises. Each run puts one
+// disturbance into that cycle, which is cycle 1 of a load or the cycle after
+// word 0 returned, and compares the requests with an undisturbed load.
+localparam int PENDING_RESET = 0;
+localparam int PENDING_TRST = 1;
+
+fuse_request_t fuse_reference[$];  // power-on load, from its cycle 0
+fuse_request_t fuse_restart_reference[$];  // restarted load, from the cycle before i_trst_n falls
+int fuse_restart_end;  // END command of the sequence
+
+// Cycles counted from the first request
+function automatic void fuse_requests_from_first(input fuse_request_t list[$],
+                                                 output fuse_request_t shifted[$]); /*verilator no_inline_task*/
+  longint first;
+  shifted = list;
+  if (list.size() == 0) return;
+  first = list[0].raised;
+  foreach (shifted[i]) begin
+    shifted[i].raised -= first;
+    shifted[i].taken -= first;
+    if (!shifted[i].write) shifted[i].returned -= first;
+  end
+endfunction
+
+// i_rst_n or i_trst_n low in the given cycle of a power-on load
+task automatic fuse_pulse_in_load(input int kind, input int pending); /*verilator no_inline_task*/
+  fuse_request_t seen[$];
+  fuse_request_t earlier[$];
+  fuse_request_t expected[$];
+  longint first_start;
+  string step;
+
+  step = $sformatf("%s in cycle %0d of the load", kind == PENDING_RESET ? "i_rst_n" : "i_trst_n",
+                   pending);
+  u_otp.clear_log();
+  sys_reset(5);
+  @(negedge clk);
+  first_start = bus_cycle;
+  repeat (pending) @(posedge clk);
+  if (kind == PENDING_RESET) sys_reset(1, 1'b1);
+  else tap_trst(1);
+  repair_load(1'b1);
+  $display("%s: load ended in cycle %0d after %0d OTP reads", step, repair_load_cycles,
+           u_otp.read_count);
+  if (repair_load_cycles > LOAD_LIMIT) begin
+    tb_error($sformatf("%s: load ended in cycle %0d, limit %0d", step, repair_load_cycles,
+                       LOAD_LIMIT));
+  end
+
+  // i_trst_n leaves every request as it was
+  fuse_requests(first_start, first_start, seen);
+  if (kind == PENDING_TRST) begin
+    fuse_compare_requests(seen, fuse_reference, step);
+    return;
+  end
+
+  // the reset lets nothing decided before it out, and the new load starts over
+  if (u_otp.load_start != first_start + pending + 1) begin
+    tb_error($sformatf("%s: the new load starts %0d cycles after the first, expected %0d", step,
+                       u_otp.load_start - first_start, pending + 1));
+  end
+  foreach (fuse_reference[i]) begin
+    if (fuse_reference[i].raised < pending) expected.push_back(fuse_reference[i]);
+  end
+  foreach (seen[i]) begin
+    if (seen[i].raised < u_otp.load_start - first_start) earlier.push_back(seen[i]);
+  end
+  fuse_compare_requests(earlier, expected, {step, ", before the reset"});
+  fuse_requests(u_otp.load_start, u_otp.load_start, seen);
+  fuse_compare_requests(seen, fuse_reference, {step, ", after the reset"});
+endtask
+
+// The TAP opens the chain SIB and shifts the chain, and an i_trst_n pulse
+// closes it, which restarts the load. With access >= 0 a sequence starts with
+// its IST_CTRL access phase in that cycle after the base, a change of master
+// while the load runs.
+task automatic fuse_restart_run(input longint access, input string step,
+                                output fuse_request_t seen[$]); /*verilator no_inline_task*/
+  longint base;
+  int slots[$];
+  logic [31:0] rdata;
+  logic slverr;
+  bit done;
+
+  slots.push_back(CHAIN_SLOT);
+  mem_open(slots);
+  mem_seg_write(CHAIN_SLOT, setup_random_value(CHAIN_SLOT));
+  u_otp.clear_log();
+  u_otp.expect_restart();
+  @(negedge clk);
+  base = bus_cycle;
+  fork
+    tap_trst(2);
+    if (access >= 0) begin
+      apb_transfer(1'b1, reg_addr("IST_CTRL"), reg_put("IST_CTRL.start", 1), base + access, rdata,
+                   slverr);
+    end
+  join
+  repair_expect_reload(0, step);
+
+  // cycle 0 of the restarted load comes after the base, so this bound is the tighter one
+  if (bus_cycle - base > LOAD_LIMIT) begin
+    tb_error($sformatf("%s: memories ready %0d cycles after the base, limit %0d", step,
+                       bus_cycle - base, LOAD_LIMIT));
+  end
+  if (access >= 0) begin
+    ist_wait(IST_WAIT_LIMIT, done);
+    if (done) ist_check_end(0, fuse_restart_end, 0);
+  end
+  repair_read_chain(step);
+  fuse_requests(base, base, seen);
+endtask
+
+task automatic test_fuse_request_boundary(); /*verilator no_inline_task*/
+  fuse_request_t seen[$];
+  fuse_request_t from_first[$];
+  fuse_request_t expected[$];
+  int pending[2];
+  longint restart_first;
+  longint restart_pending[2];
+
+  repair_init();
+  u_otp.set_latency(8);
+  u_otp.set_backpressure(0);
+  fuse_build_full(MIX_RANDOM);
+  model_to_otp();
+
+  // undisturbed power-on load
+  u_otp.clear_log();
+  sys_reset(5);
+  repair_load(1'b1);
+  fuse_requests(u_otp.load_start, u_otp.load_start, fuse_reference);
+  fuse_check_first_reads("undisturbed load");
+  if (fuse_reference.size() < 2) return;
+  pending[0] = int'(fuse_reference[0].raised) - 1;
+  pending[1] = int'(fuse_reference[0].returned) + 1;
+
+  // i_rst_n and i_trst_n in the cycles before word 0 and word 1 are raised,
+  // which are cycle 1 and the cycle after word 0 returned when word 0 is on time
+  foreach (pending[p]) fuse_pulse_in_load(PENDING_RESET, pending[p]);
+  foreach (pending[p]) fuse_pulse_in_load(PENDING_TRST, pending[p]);
+
+  // the restarted load behaves as the power-on load
+  ist_prepare();
+  void'(ist_put_wait(100));
+  fuse_restart_end = ist_put_end();
+  ist_load(32'h0001_0000, 32'h0002_0000);
+  reg_write("IST_PROG_ADDR", ist_prog_addr);
+  reg_write("IST_RESULT_ADDR", ist_result_addr);
+  fuse_restart_run(-1, "load restarted by i_trst_n", fuse_restart_reference);
+  if (fuse_restart_reference.size() < 2) begin
+    tb_error("the restarted load made fewer than two requests");
+    return;
+  end
+  fuse_requests_from_first(fuse_restart_reference, from_first);
+  fuse_requests_from_first(fuse_reference, expected);
+  fuse_compare_requests(from_first, expected, "restarted load against the power-on load");
+  restart_first = fuse_restart_reference[0].raised;
+  restart_pending[0] = restart_first - 1;
+  restart_pending[1] = fuse_restart_reference[0].returned + 1;
+  $display("restarted load: word 0 raised %0d cycles after the base, word 0 returned %0d later",
+           restart_first, fuse_restart_reference[0].returned - restart_first);
+
+  // A sequence takes the network in its pending cycles. The specification
+  // does not give the cycle in which a run starts after its IST_CTRL write,
+  // so the access phase moves over the two cycles before as well.
+  foreach (restart_pending[p]) begin
+    for (int offset = -2; offset <= 0; offset++) begin
+      string step;
+      step = $sformatf("sequence started with its access phase %0d cycles from pending cycle %0d",
+                       offset, restart_pending[p]);
+      fuse_restart_run(restart_pending[p] + offset, step, seen);
+      fuse_compare_requests(seen, fuse_restart_reference, step);
+    end
+  end
+  ist_finish_checks();
+endtask
+
 // The whole flow on every controller
 task automatic test_fuse_repair_flow(); /*verilator no_inline_task*/
   repair_init();
@@ -1011,6 +1275,7 @@ task automatic run_fuse_test(input string name, output bit found); /*verilator n
     "fuse_refusals": test_fuse_refusals();
     "fuse_analysis_busy": test_fuse_analysis_busy();
     "fuse_repair_flow": test_fuse_repair_flow();
+    "fuse_request_boundary": test_fuse_request_boundary();
     default: found = 1'b0;
   endcase
   if (found && u_otp.error_count != 0) begin
