@@ -511,3 +511,65 @@ design. The fixes below are in the specification.
      - ``seg_play_rate`` (a two-lane PLAY at read latency 16 with no gap on
        either lane), the AXI model's check of burst length, boundary and
        outstanding reads in every sequencer test
+
+Review of the area plan
+-----------------------
+
+The plan for clock gates, the hold-repair margin and the fuse manager's deep
+path was reviewed once before the work, by one reader with the requirements
+and the whole plan. The plan already holds every fix below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 32 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+   * - G1
+     - medium
+     - The plan aimed at a fifth less logic area on optimistic counts.
+       Recomputed, the gates save about 0.16 to 0.19 mm². About 2,450
+       memory-port outputs need about 0.8 ns of delay each for the macros'
+       hold time whatever the margin, so hold repair saves only about 0.13
+       to 0.17 mm².
+     - The hold budget is kept by endpoint class (memory-port outputs, shift
+       and chain bits, ungated feedback registers, gated banks), the margin
+       is measured on a trial layout of the gated design, and the aim is at
+       least 15 % less logic area after layout (at most 1.61 mm²).
+     - ``make pnr`` (logic area, gates, delay cells by endpoint class against
+       release 1.2)
+   * - G2
+     - medium
+     - A SIB on the main clock feeds a gated segment, whose first bit must
+       take the SIB's old value although its clock comes a gate delay later.
+       The gate has one size, may not be resized, and can drive many clock
+       pins, so the skew grows with its load and shows at the slow corner
+       too. The same holds from the loader into the first shadow bit, along
+       the repair chain between gated banks, and from core scan-out into the
+       MISRs.
+     - Synthesis limits the registers behind one gate by the gate's drive.
+       The skew is in the hold and setup budget at both corners of the
+       layout, and the margin is measured on the gated design. In gate-level
+       simulation the gated clock reaches its registers in the same step as
+       the clock.
+     - ``make pnr`` (no negative setup or hold slack at either corner, the
+       gates' enable checks timed), ``gate_gated_shift`` on the netlist in
+       ``make gate`` (setup network and repair chain shifted through gated
+       segments against the C model)
+   * - G3
+     - low
+     - A register on the fuse manager's deep path delays each OTP request by
+       a cycle, so the load ends later, which the plan had not stated. A
+       register between the lock and the TAP's ownership would let an
+       Update-DR open a SIB in the cycle after an APB relock.
+     - The request decision is registered inside the fuse manager, after
+       the restart enters it. The specification states the added cycle and
+       the new load times, and no register goes between the lock and the
+       TAP's ownership.
+     - ``fuse_load_timing`` (request cycles and load time),
+       ``fuse_request_boundary`` (reset, TRST and a change of master while a
+       decided request waits), the relock and TRST tests during a load, the
+       lock and repair-chain proofs unchanged
