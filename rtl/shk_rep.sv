@@ -545,7 +545,6 @@ module shk_rep
       fuse_used_r <= '0;
       load_done_r <= 1'b0;
       load_error_r <= 1'b0;
-      unfused_r <= '0;
     end else begin
       ptr_r <= ptr_nxt;
       left_r <= left_nxt;
@@ -586,9 +585,6 @@ module shk_rep
             wait_r <= wait_r + 1'b1;
           end else if (walk_mem_last) begin
             wait_r <= '0;
-            if (replace) begin
-              unfused_r[walk_mem] <= 1'b1;
-            end
           end
           if (apply_end) begin
             mode_r <= M_IDLE;
@@ -600,7 +596,6 @@ module shk_rep
             mode_r <= M_IDLE;
             if (prog_error == PROG_OK) begin
               fuse_used_r <= prog_new_end;
-              unfused_r <= '0;
             end
           end
         end
@@ -616,6 +611,33 @@ module shk_rep
       if (program_start) begin
         mode_r <= M_PROGRAM;
       end
+    end
+  end
+
+  // UNFUSED MEMORIES
+  // Apply marks one memory at a time, but the word is written whole under one enable,
+  // which synthesis turns into a clock gate.
+  logic unfused_set;
+  logic unfused_clear;
+  logic unfused_write;
+  logic [NUM_MEMS-1:0] unfused_nxt;
+
+  assign unfused_set = apply_step & walk_mem_last & replace;
+  assign unfused_clear = program_busy & prog_end & (prog_error == PROG_OK);
+  assign unfused_write = unfused_set | unfused_clear;
+
+  always_comb begin
+    unfused_nxt = unfused_clear ? '0 : unfused_r;
+    if (unfused_set) begin
+      unfused_nxt[walk_mem] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!load_rst_n) begin
+      unfused_r <= '0;
+    end else if (unfused_write) begin
+      unfused_r <= unfused_nxt;
     end
   end
 

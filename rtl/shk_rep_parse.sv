@@ -51,6 +51,7 @@ module shk_rep_parse
   logic [FUSE_POS_W-1:0] start_nxt;
   logic [FUSE_POS_W-1:0] used_r;
   logic [FUSE_POS_W-1:0] used_nxt;
+  logic used_write;
   logic write_nxt;
   logic [MEM_W-1:0] write_mem;
   logic [FUSE_POS_W-2:0] write_pos;
@@ -94,7 +95,6 @@ module shk_rep_parse
     index_nxt = index_r;
     enables_nxt = enables_r;
     crc_nxt = crc_r;
-    used_nxt = used_r;
     write_nxt = 1'b0;
     write_mem = index_r;
 
@@ -164,19 +164,18 @@ module shk_rep_parse
     start_nxt = started ? (group_start | FUSE_POS_W'(start_low)) : start_r;
     write_pos = write_started ? (group_start[FUSE_POS_W-2:0] | (FUSE_POS_W - 1)'(write_low)) :
         start_r[FUSE_POS_W-2:0];
-    if (ended) begin
-      used_nxt = group_start | FUSE_POS_W'(end_low);
-    end else if (failed) begin
-      used_nxt = start_nxt;
-    end
+    used_write = ended | failed;
+    used_nxt = ended ? (group_start | FUSE_POS_W'(end_low)) : start_nxt;
 
     // A full list ends at the last bit, and a record cut off there is an error.
     if (i_finish) begin
       if (state_r == ST_START) begin
         state_nxt = ST_END;
+        used_write = 1'b1;
         used_nxt = FUSE_END;
       end else if (state_r != ST_END && state_r != ST_ERROR) begin
         state_nxt = ST_ERROR;
+        used_write = 1'b1;
         used_nxt = start_r;
       end
     end
@@ -189,15 +188,29 @@ module shk_rep_parse
       index_r <= '0;
       enables_r <= '0;
       crc_r <= CRC_INIT;
-      start_r <= '0;
-      used_r <= '0;
     end else begin
       state_r <= state_nxt;
       count_r <= count_nxt;
       index_r <= index_nxt;
       enables_r <= enables_nxt;
       crc_r <= crc_nxt;
+    end
+  end
+
+  // The start and used positions are written under enables of their own, which synthesis
+  // turns into clock gates.
+  always_ff @(posedge clk) begin
+    if (!i_rst_n) begin
+      start_r <= '0;
+    end else if (started) begin
       start_r <= start_nxt;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!i_rst_n) begin
+      used_r <= '0;
+    end else if (used_write) begin
       used_r <= used_nxt;
     end
   end
