@@ -9,7 +9,18 @@ DESIGN = "shk_top"
 VARIANT = "base"
 CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold")
-PATH_KINDS = ("worst", "loop", "reset", "index", "walk")
+PATH_KINDS = ("worst", "gate", "loop", "reset", "index", "walk")
+HOLD_CLASSES = ("memory", "chain", "gated", "enable", "ungated", "other", "untimed")
+PORT_CLASSES = ("memory", "other")
+GATE_CELL = "sg13g2_lgcp_1"
+
+# Release 1.2, make pnr
+RELEASE_CELLS = 128296
+RELEASE_AREA = 1.89e6
+AREA_AIM = 1.61e6
+
+# End points within this much of the repair's aim count for the hold margin.
+NEAR_AIM = 0.1
 
 
 class ReportError(Exception):
@@ -25,7 +36,7 @@ def read(path):
 
 def parse_figures(text, path):
     """Read the figures written by the final report hook, one key a line."""
-    figures = {"open_net": [], "paths": {}}
+    figures = {"open_net": [], "paths": {}, "repair": {}}
     for number, line in enumerate(text.splitlines(), 1):
         words = line.split()
         where = f"{path}:{number}"
@@ -43,6 +54,11 @@ def parse_figures(text, path):
                 figures["open_net"].append(words[1])
             elif key == "erc" and len(words) == 4:
                 figures["erc"] = tuple(int(word) for word in words[1:])
+            elif key == "gates" and len(words) == 3:
+                figures["gates"] = (int(words[1]), int(words[2]))
+            elif key == "repair" and len(words) == 6 and words[1] in HOLD_CLASSES:
+                figures["repair"][words[1]] = (int(words[2]), float(words[3]),
+                                               int(words[4]), float(words[5]))
             elif key in PATH_KINDS and len(words) == 4 and words[3] == "none":
                 check_path_key(words, where)
                 figures["paths"][tuple(words[:3])] = None
@@ -58,9 +74,12 @@ def parse_figures(text, path):
                 raise ValueError
         except ValueError:
             raise ReportError(f"{where}: cannot read '{line}'") from None
-    for key in ("cells", "area", "nets", "erc"):
+    for key in ("cells", "area", "nets", "erc", "gates"):
         if key not in figures:
             raise ReportError(f"{path} has no '{key}' line")
+    for hold_class in HOLD_CLASSES:
+        if hold_class not in figures["repair"]:
+            raise ReportError(f"{path} has no 'repair {hold_class}' line")
     for kind, corner, check in expected_paths():
         if (kind, corner, check) not in figures["paths"]:
             raise ReportError(f"{path} has no '{kind} {corner} {check}' line")
@@ -76,10 +95,91 @@ def expected_paths():
     for corner in CORNERS:
         for check in CHECKS:
             yield "worst", corner, check
+            yield "gate", corner, check
             yield "loop", corner, check
             yield "reset", corner, check
         yield "index", corner, "setup"
         yield "walk", corner, "setup"
+
+
+def parse_hold(text, path):
+    """Hold slack by end point and corner, with the repair's aim."""
+    slacks = {}
+    aims = {}
+    limit = None
+    for number, line in enumerate(text.splitlines(), 1):
+        words = line.split()
+        try:
+            if words[0] == "aim" and len(words) == 3 and words[1] in ("registers", "ports"):
+                aims[words[1]] = float(words[2])
+            elif words[0] == "limit" and len(words) == 2:
+                limit = float(words[1])
+            elif (words[0] == "hold" and len(words) == 5 and words[1] in CORNERS
+                  and words[3] in HOLD_CLASSES):
+                key = (words[1], words[4])
+                slack = float(words[2])
+                if key not in slacks or slack < slacks[key][0]:
+                    slacks[key] = (slack, words[3])
+            else:
+                raise ValueError
+        except (ValueError, IndexError):
+            raise ReportError(f"{path}:{number}: cannot read '{line}'") from None
+    if limit is None:
+        raise ReportError(f"{path} has no 'limit' line")
+    if not slacks:
+        raise ReportError(f"{path} lists no end point")
+    return aims, limit, slacks
+
+
+def class_aim(aims, hold_class):
+    return aims["ports" if hold_class in PORT_CLASSES else "registers"]
+
+
+def hold_drift(estimate, routed):
+    """Routed minus estimated hold slack of the end points near their aim,
+    worst per corner and class. An end point that the routed list leaves out
+    has at least the routed list's limit."""
+    aims, _, estimated = estimate
+    _, routed_limit, routed_slacks = routed
+    drift = {}
+    for (corner, endpoint), (slack, hold_class) in estimated.items():
+        if slack >= class_aim(aims, hold_class) + NEAR_AIM:
+            continue
+        final = routed_slacks.get((corner, endpoint), (routed_limit, None))[0]
+        difference = final - slack
+        for key in ((corner, hold_class), (corner, "all")):
+            count, worst, where = drift.get(key, (0, None, None))
+            if worst is None or difference < worst:
+                worst, where = difference, endpoint
+            drift[key] = (count + 1, worst, where)
+    return drift
+
+
+def netlist_gates(path):
+    """Clock gates in the netlist of synthesis, counted through its hierarchy."""
+    own = {}
+    children = {}
+    module = None
+    for line in read(path).splitlines():
+        start = re.match(r"module (\S+?)\s*\(", line)
+        if start:
+            module = start.group(1)
+            own[module] = 0
+            children[module] = []
+            continue
+        instance = re.match(r"\s+(\S+)\s+\S+\s*\(", line)
+        if module and instance:
+            if instance.group(1) == GATE_CELL:
+                own[module] += 1
+            else:
+                children[module].append(instance.group(1))
+
+    def total(name):
+        return own[name] + sum(total(child) for child in children[name] if child in own)
+
+    if DESIGN not in own:
+        raise ReportError(f"{path} has no module {DESIGN}")
+    return total(DESIGN)
 
 
 def router_violations(log_path, drc_path):
@@ -121,6 +221,15 @@ def main():
         netlist = results / "6_final.v"
         if not netlist.is_file() or netlist.stat().st_size == 0:
             raise ReportError(f"{netlist} was not written")
+        synthesized_gates = netlist_gates(results / "1_2_yosys.v")
+        estimate_path = reports / "4_hold_estimate.rpt"
+        routed_path = reports / "6_hold_routed.rpt"
+        estimate = parse_hold(read(estimate_path), estimate_path)
+        for kind in ("registers", "ports"):
+            if kind not in estimate[0]:
+                raise ReportError(f"{estimate_path} has no 'aim {kind}' line")
+        aims = estimate[0]
+        drift = hold_drift(estimate, parse_hold(read(routed_path), routed_path))
     except ReportError as error:
         print(f"pnr: {error}")
         return 1
@@ -130,12 +239,45 @@ def main():
     signal_nets, routed_nets = figures["nets"]
     slew, capacitance, fanout = figures["erc"]
     paths = figures["paths"]
+    gates, gated_registers = figures["gates"]
+    repair = figures["repair"]
+    delays = sum(repair[name][0] for name in HOLD_CLASSES)
+    delay_area = sum(repair[name][1] for name in HOLD_CLASSES)
+    buffers = sum(repair[name][2] for name in HOLD_CLASSES)
+    buffer_area = sum(repair[name][3] for name in HOLD_CLASSES)
 
     lines = [
         f"cells            {logic_cells} logic cells, {physical_cells} fill and decap cells",
         f"area             {cell_area:.1f} um2 of logic cells, core {core_area:.1f} um2,"
         f" die {die_width:.1f} x {die_height:.1f} um",
+        f"release 1.2      {RELEASE_CELLS} cells and {RELEASE_AREA / 1e6:.2f} mm2:"
+        f" {100 * (logic_cells / RELEASE_CELLS - 1):+.1f} % cells,"
+        f" {100 * (cell_area / RELEASE_AREA - 1):+.1f} % area"
+        f" (aim at most {AREA_AIM / 1e6:.2f} mm2)",
         f"utilization      {utilization:.1f} % of the core",
+        f"clock gates      {gates} {GATE_CELL} (synthesis wrote {synthesized_gates}),"
+        f" {gated_registers} registers behind them",
+        f"hold repair      {delays} delay cells ({delay_area:.1f} um2),"
+        f" {buffers} hold buffers ({buffer_area:.1f} um2)",
+        "  by end point class   delay cells         um2   buffers       um2",
+    ]
+    for name in HOLD_CLASSES:
+        count, area, buffer_count, buffer_cell_area = repair[name]
+        lines.append(f"  {name:<20} {count:11d} {area:11.1f} {buffer_count:9d} {buffer_cell_area:9.1f}")
+    lines += [
+        f"hold drift       routed minus estimated slack of the end points within"
+        f" {NEAR_AIM:.2f} ns of their aim",
+        f"                 (registers {aims['registers']:.3f} ns, ports {aims['ports']:.3f} ns)",
+    ]
+    for corner in CORNERS:
+        if (corner, "all") not in drift:
+            lines.append(f"  {corner} no end point near the aim")
+        for name in ("all",) + HOLD_CLASSES:
+            if (corner, name) not in drift:
+                continue
+            count, worst, where = drift[(corner, name)]
+            lines.append(f"  {corner} {name:<16} {count:6d} end points, worst {worst:+.3f} ns at {where}")
+    lines += [
         f"routed nets      {routed_nets} of {signal_nets}",
         f"router DRC       {violations} violations",
         f"library limits   {slew} slew, {capacitance} capacitance, {fanout} fanout violations",
@@ -144,6 +286,10 @@ def main():
     for corner in CORNERS:
         for check in CHECKS:
             lines.append(path_line(f"{corner} {check}", paths[("worst", corner, check)]))
+    lines.append("clock gate enables")
+    for corner in CORNERS:
+        for check in CHECKS:
+            lines.append(path_line(f"{corner} {check}", paths[("gate", corner, check)]))
     lines.append("hold loop (i_mem_rdata to o_mem_ce)")
     for corner in CORNERS:
         for check in CHECKS:
@@ -172,6 +318,14 @@ def main():
                 failures.append(f"no {check} path is timed at the {corner} corner")
             elif path["slack"] < 0:
                 failures.append(f"{check} slack is negative at the {corner} corner")
+            path = paths[("gate", corner, check)]
+            if gates and path is None:
+                failures.append(f"no clock gate enable is timed for {check} at the {corner} corner")
+    if gates != synthesized_gates:
+        failures.append(f"synthesis wrote {synthesized_gates} clock gates, the layout holds {gates}")
+    if cell_area > AREA_AIM:
+        failures.append(f"{cell_area / 1e6:.3f} mm2 of logic cells is over the aim of"
+                        f" {AREA_AIM / 1e6:.2f} mm2")
     for failure in failures:
         print(f"pnr: {failure}")
     print("pnr: FAILED" if failures else "pnr: passed")

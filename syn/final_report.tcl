@@ -24,6 +24,97 @@ puts $report [format "area %.1f %.1f %.1f %.1f %.1f" $logic_area $core_area \
   [ord::dbu_to_microns [$die dx]] [ord::dbu_to_microns [$die dy]] \
   [expr {100.0 * $logic_area / $core_area}]]
 
+# CLOCK GATES AND HOLD REPAIR
+# Delay cells, and the buffers that hold repair names hold<N>, are counted by
+# the class of the end points that they feed through the rest of their chain.
+# A cell that feeds other logic or several classes is counted by the end point
+# of the shortest hold path through it, and one with no such path as untimed.
+source [file join [file dirname [info script]] hold_classes.tcl]
+set gated [gated_registers $block]
+
+proc cell_area {inst} {
+  set master [$inst getMaster]
+  return [expr {[ord::dbu_to_microns [$master getWidth]] * [ord::dbu_to_microns [$master getHeight]]}]
+}
+
+proc is_repair_cell {inst} {
+  if {[string match sg13g2_dlygate* [[$inst getMaster] getName]]} {
+    return 1
+  }
+  return [regexp {(^|/)hold[0-9]+$} [$inst getName]]
+}
+
+proc served_classes {inst gated} {
+  set classes {}
+  foreach output [$inst getITerms] {
+    if {![$output isOutputSignal] || [$output getNet] eq "NULL"} {
+      continue
+    }
+    set net [$output getNet]
+    foreach bterm [$net getBTerms] {
+      lappend classes [port_class [$bterm getName]]
+    }
+    foreach iterm [$net getITerms] {
+      if {[$iterm isOutputSignal]} {
+        continue
+      }
+      set load [$iterm getInst]
+      set master [[$load getMaster] getName]
+      if {[is_repair_cell $load]} {
+        lappend classes {*}[served_classes $load $gated]
+      } elseif {[[$load getMaster] isSequential]} {
+        lappend classes [register_class [$load getName] $master $gated]
+      } else {
+        lappend classes logic
+      }
+    }
+  }
+  return [lsort -unique $classes]
+}
+
+set gate_count 0
+foreach class [concat $::hold_classes untimed] {
+  dict set repair $class {0 0.0 0 0.0}
+}
+foreach inst [$block getInsts] {
+  set master [[$inst getMaster] getName]
+  if {$master eq $::clock_gate_master} {
+    incr gate_count
+    continue
+  }
+  if {![is_repair_cell $inst]} {
+    continue
+  }
+  set class [served_classes $inst $gated]
+  if {[llength $class] != 1 || $class eq "logic"} {
+    set class untimed
+    foreach iterm [$inst getITerms] {
+      if {[$iterm isOutputSignal]} {
+        set path [lindex [find_timing_paths -through [sta::db_to_sta_pin $iterm] -path_delay min] 0]
+        if {$path ne ""} {
+          set class [endpoint_class [get_property $path endpoint] $gated]
+        }
+      }
+    }
+  }
+  lassign [dict get $repair $class] delays delay_area buffers buffer_area
+  if {[string match sg13g2_dlygate* $master]} {
+    incr delays
+    set delay_area [expr {$delay_area + [cell_area $inst]}]
+  } else {
+    incr buffers
+    set buffer_area [expr {$buffer_area + [cell_area $inst]}]
+  }
+  dict set repair $class [list $delays $delay_area $buffers $buffer_area]
+}
+puts $report [format "gates %d %d" $gate_count [dict size $gated]]
+dict for {class counts} $repair {
+  puts $report [format "repair %s %d %.1f %d %.1f" $class {*}$counts]
+}
+
+# Routed hold slack by end point
+write_hold_endpoints [file join $::env(REPORTS_DIR) 6_hold_routed.rpt] 1.0
+
 # ROUTED NETS
 # A net with two or more terminals must carry a wire. Supply nets are routed by
 # the power grid and are left out.
@@ -92,6 +183,19 @@ foreach corner {slow fast} {
   foreach {check delay} $checks {
     report_path $report worst $corner $check \
       [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 -sort_by_slack]
+  }
+}
+
+# Clock gate enables, checked against the clock at each gate
+set enable_pins [get_pins -of_objects [get_cells -hierarchical -filter "ref_name == $::clock_gate_master" *] \
+  -filter "lib_pin_name == GATE"]
+foreach corner {slow fast} {
+  foreach {check delay} $checks {
+    set paths {}
+    if {[llength $enable_pins] > 0} {
+      set paths [find_timing_paths -to $enable_pins -path_delay $delay -corner $corner -sort_by_slack]
+    }
+    report_path $report gate $corner $check $paths
   }
 }
 
