@@ -46,7 +46,7 @@ build/synth/margin/report.txt: FORCE
 	@mkdir -p $(@D)
 	@awk '/^set clk_period / { $$3 = $$3 * 0.9; found = 1 } { print } END { exit !found }' \
 	  syn/shk.sdc > $(MARGIN_SDC) || { echo "synth margin: no clock period in syn/shk.sdc"; exit 1; }
-	@tools/synth.sh $(@D) $(TOP) $(RTL_LIST) $(subst syn/shk.sdc,$(MARGIN_SDC),$(SYNTH_OPTIONS)) \
+	@SYNTH_LATE_CHECK=0 tools/synth.sh $(@D) $(TOP) $(RTL_LIST) $(subst syn/shk.sdc,$(MARGIN_SDC),$(SYNTH_OPTIONS)) \
 	  > $(@D)/synth.out 2>&1 || { cat $(@D)/synth.out; exit 1; }
 	@line=$$(grep -E 'the clock of [0-9.]+ ns is met with' $@) || \
 	  { echo "synth margin: the build at 90 % of the period misses its clock (see $@)"; exit 1; }; \

@@ -36,7 +36,7 @@ kept_units "$list"
 # SYNTHESIS
 # The reports of an earlier run must not stand in for those of this one.
 mkdir -p "$out"
-rm -f "$out"/{results,cells,estimate,worst_path,hold_loop,tap_path,report}.txt "$out/$top.v"
+rm -f "$out"/{results,cells,estimate,worst_path,reset_path,hold_loop,tap_path,report}.txt "$out/$top.v"
 log=$out/synth.log
 if ! gatesyn "$tools/synth.tcl" "$out" "$top" "$list" "$lib" "$lef" "$sdc" "$threads" \
   "${keep[@]}" >"$log" 2>&1; then
@@ -52,12 +52,20 @@ if grep -E 'SDC-[0-9]+' "$log"; then
 fi
 
 # REPORT
-python3 - "$out" "$top" <<'PY'
+python3 - "$out" "$top" "$lib" <<'PY'
+import os
 import re
 import sys
 
-out, top = sys.argv[1], sys.argv[2]
+out, top, lib = sys.argv[1], sys.argv[2], sys.argv[3]
 problems = []
+
+def read_path(path):
+    try:
+        return open(path).read()
+    except OSError:
+        problems.append(f"{path} cannot be read")
+        return ""
 
 def read(name):
     try:
@@ -101,7 +109,7 @@ instances = []
 def walk(name, path):
     for instance, child in children[name]:
         full = f"{path}.{instance}" if path else instance
-        instances.append((full, re.sub(r"(__\w+)?(\$\d+)?$", "", child), own[child]))
+        instances.append((full, re.sub(r"(__\w+)?(\$\d+)?$", "", child), own[child], child))
         walk(child, full)
 if top in own:
     walk(top, "")
@@ -131,7 +139,7 @@ rows = [
 over_limit = False
 lines = [f"{'unit':<22} {'instances':>9} {'largest':>9} {'target':>7}  result"]
 for label, name, ctrl, target, kind in rows:
-    found = [cells for path, base, cells in instances
+    found = [cells for path, base, cells, _ in instances
              if base == name and (ctrl is None or path.startswith(f"g_ctrl[{ctrl}]."))]
     if not found:
         lines.append(f"{label:<22} {'-':>9} {'not built':>9} {target or '-':>7}")
@@ -148,6 +156,190 @@ for label, name, ctrl, target, kind in rows:
 if top in own:
     lines.append(f"{'top, glue and buffers':<22} {1:>9} {own[top]:>9} {'-':>7}")
     lines += ["", f"whole block: {total(top)} cells"]
+
+# CLOCK GATES
+# Cell functions of the library, for the reset check below. Outputs of registers and
+# latches have no function of their inputs and read as unknown.
+functions = {}
+library = read_path(lib)
+for cell in re.finditer(r"\n\s*cell\s*\(\s*\"?(\w+)\"?\s*\)", library):
+    end = library.find("\n  cell", cell.end())
+    body = library[cell.end():end if end > 0 else len(library)]
+    sequential = re.search(r"\b(ff|latch|statetable)\s*\(", body) is not None
+    pins = {}
+    for pin in re.finditer(r"pin\s*\(\s*\"?(\w+)\"?\s*\)\s*\{(.*?)\n\s{4}\}", body, re.S):
+        function = re.search(r"\bfunction\s*:\s*\"([^\"]*)\"", pin.group(2))
+        if function and "direction : \"output\"" in pin.group(2):
+            pins[pin.group(1)] = None if sequential else function.group(1)
+    functions[cell.group(1)] = pins
+
+def evaluate(expression, value):
+    # Three-valued: 0, 1 and None for unknown.
+    tokens = re.findall(r"\w+|[()!*&+|^']", expression)
+    position = 0
+
+    def peek():
+        return tokens[position] if position < len(tokens) else None
+
+    def take():
+        nonlocal position
+        position += 1
+        return tokens[position - 1]
+
+    def primary():
+        token = take()
+        if token == "!":
+            result = primary()
+            return None if result is None else 1 - result
+        if token == "(":
+            result = disjunction()
+            take()
+        elif token in ("0", "1"):
+            result = int(token)
+        else:
+            result = value(token)
+        while peek() == "'":
+            take()
+            result = None if result is None else 1 - result
+        return result
+
+    def product():
+        result = primary()
+        while peek() in ("*", "&", "^") or (peek() not in (None, ")", "+", "|")):
+            operator = take() if peek() in ("*", "&", "^") else "*"
+            right = primary()
+            if operator == "^":
+                result = None if None in (result, right) else result ^ right
+            elif result == 0 or right == 0:
+                result = 0
+            else:
+                result = None if None in (result, right) else 1
+        return result
+
+    def disjunction():
+        result = product()
+        while peek() in ("+", "|"):
+            take()
+            right = product()
+            if result == 1 or right == 1:
+                result = 1
+            else:
+                result = None if None in (result, right) else 0
+        return result
+
+    return disjunction()
+
+# Cells of every module of the netlist
+modules = {}
+module = None
+cell = None
+for line in read(f"{top}.v").splitlines():
+    start = re.match(r"module (\S+?)\s*\(", line)
+    if start:
+        module = modules.setdefault(start.group(1), [])
+        continue
+    instance = re.match(r"\s+(\S+)\s+(\\\S+|\S+)\s*\($", line)
+    if module is not None and instance:
+        cell = (instance.group(1), instance.group(2).lstrip("\\"), {})
+        module.append(cell)
+        continue
+    pin = re.match(r"\s+\.(\w+)\((.*)\),?$", line)
+    if cell and pin:
+        cell[2][pin.group(1)] = pin.group(2).strip()
+
+gate_cell = "sg13g2_lgcp_1"
+gating = {}
+for name, cells in modules.items():
+    drivers = {}
+    for kind, instance, pins in cells:
+        for pin, function in functions.get(kind, {}).items():
+            if pin in pins:
+                drivers[pins[pin]] = (kind, pins, function)
+    gates = {pins.get("GCLK"): (instance, pins.get("GATE")) for kind, instance, pins in cells
+             if kind == gate_cell}
+    registers = [(instance, pins) for kind, instance, pins in cells
+                 if kind.startswith("sg13g2_df") and "CLK" in pins]
+    behind = {clock: [] for clock in gates}
+    for instance, pins in registers:
+        if pins["CLK"] in behind:
+            behind[pins["CLK"]].append((instance, pins))
+    for kind, instance, pins in cells:
+        if kind == gate_cell:
+            continue
+        for pin, net in pins.items():
+            if kind.startswith("sg13g2_df") and pin == "CLK":
+                continue
+            for clock in set(re.findall(r"[^\s{},]+", net)) & gates.keys():
+                problems.append(f"{name}: the gated clock of {gates[clock][0]} reaches "
+                                f"{instance}.{pin}, which is not a register clock")
+    for clock, (instance, _) in gates.items():
+        if not behind[clock]:
+            problems.append(f"{name}: clock gate {instance} drives no register")
+
+    # Reset check: with i_rst_n low and every other input and register unknown, a register
+    # whose data is then known has a reset, and its gate must be open.
+    known = {}
+
+    def value(net):
+        if net in known:
+            return known[net]
+        known[net] = None
+        if net == "i_rst_n":
+            result = 0
+        elif net in drivers:
+            kind, pins, function = drivers[net]
+            result = None if function is None else evaluate(function, lambda pin: value(pins.get(pin)))
+        else:
+            result = None
+        known[net] = result
+        return result
+
+    sys.setrecursionlimit(100000)
+    reset_gated = 0
+    for clock, (instance, enable) in gates.items():
+        reset = [register for register, pins in behind[clock] if value(pins.get("D")) is not None]
+        if reset and value(enable) != 1:
+            problems.append(f"{name}: clock gate {instance} is not open in reset, so "
+                            f"{reset[0]} and {len(reset) - 1} more registers miss their reset")
+        reset_gated += len(reset)
+    reset_any = sum(1 for _, pins in registers if value(pins.get("D")) is not None)
+    gating[name] = (len(gates), sum(len(v) for v in behind.values()), len(registers),
+                    max([len(v) for v in behind.values()], default=0), reset_gated, reset_any)
+
+# Gates, gated registers, registers, most behind one gate, gated registers with a reset and
+# registers with a reset
+def gating_total(name):
+    total = list(gating.get(name, (0, 0, 0, 0, 0, 0)))
+    for _, child in children.get(name, []):
+        below = gating_total(child)
+        for figure in (0, 1, 2, 4, 5):
+            total[figure] += below[figure]
+        total[3] = max(total[3], below[3])
+    return tuple(total)
+
+if top in own and top not in gating:
+    problems.append(f"{top}.v has no module {top}")
+if top in own and top in gating:
+    lines += ["", f"Clock gates ({gate_cell}), the largest instance of each unit",
+              f"{'unit':<22} {'gates':>6} {'gated':>6} {'registers':>9} {'most':>5}"]
+    for label, name, ctrl, target, kind in rows:
+        found = [(cells, child) for path, base, cells, child in instances
+                 if base == name and (ctrl is None or path.startswith(f"g_ctrl[{ctrl}]."))]
+        if not found:
+            continue
+        gates, gated, registers, most = gating[max(found)[1]][:4]
+        lines.append(f"{label:<22} {gates:>6} {gated:>6} {registers:>9} {most:>5}")
+    gates, gated, registers, most = gating[top][:4]
+    lines.append(f"{'top, glue and buffers':<22} {gates:>6} {gated:>6} {registers:>9} {most:>5}")
+    gates, gated, registers, most, reset_gated, reset_any = gating_total(top)
+    lines += ["", f"whole block: {gates} clock gates, {gated} of {registers} registers behind them, "
+              f"at most {most} behind one gate",
+              f"registers with a synchronous reset: {reset_any}, of which {reset_gated} behind a gate "
+              f"that the reset opens"]
+    if gates == 0:
+        problems.append("the netlist holds no clock gate")
+    if reset_any == 0:
+        problems.append("the reset check found no register that i_rst_n resets")
 
 # TIMING
 log = read("synth.log")
@@ -179,6 +371,12 @@ def margin(slack):
 worst = checked("worst_path.txt")
 hold = checked("hold_loop.txt")
 tap = checked("tap_path.txt")
+reset = checked("reset_path.txt")
+if worst and worst[0].startswith("i_rst_n"):
+    problems.append("worst_path.txt starts at the reset")
+if reset and not reset[0].startswith("i_rst_n"):
+    problems.append("reset_path.txt does not start at the reset")
+    reset = None
 if hold and not (hold[0].startswith("i_mem_rdata") and hold[1].startswith("o_mem_ce")):
     problems.append("hold_loop.txt does not run from the read data to the enables")
     hold = None
@@ -201,6 +399,8 @@ if hold:
     lines.append(f"  hold loop     {hold[2]:7.3f} ns  {margin(hold[2])}, {hold[0]} to {hold[1]}")
 if tap:
     lines.append(f"  through TAP   {tap[2]:7.3f} ns  {margin(tap[2])}, {tap[0]} to {tap[1]}")
+if reset:
+    lines.append(f"  reset, no tree {reset[2]:6.3f} ns  {margin(reset[2])}, {reset[0]} to {reset[1]}")
 
 open(f"{out}/report.txt", "w").write("\n".join(lines) + "\n")
 print("\n".join(lines))
@@ -210,5 +410,11 @@ if summary and not clock_met:
     print("synth: the clock is not met")
 if over_limit:
     print("synth: a unit is over its cell limit")
-sys.exit(0 if clock_met and not over_limit and not problems else 1)
+# Every path but the reset's must meet the clock before repair, so that the layout's
+# upsizing is not what holds the structure together. The margin build at 90 % of the
+# period checks its clock summary only (SYNTH_LATE_CHECK=0).
+late = worst is not None and worst[2] < 0 and os.environ.get("SYNTH_LATE_CHECK", "1") != "0"
+if late:
+    print("synth: a path misses the clock before repair")
+sys.exit(0 if clock_met and not over_limit and not late and not problems else 1)
 PY

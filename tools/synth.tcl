@@ -22,6 +22,21 @@ read_rtl -top $top {*}$sources
 # SETTINGS
 set_thread_count $threads
 set_design_rules -same_polarity
+set_reset_inputs i_rst_n
+
+# CLOCK GATES
+# The library has no flip-flop with an enable, so banks that share an enable get the
+# integrated gate instead of a feedback multiplexer per bit. The library bars the cell
+# from general use, which naming it here overrides for gating only.
+set clock_gate sg13g2_lgcp_1
+set_dont_use -unless_named $clock_gate
+
+# The gate has one size and the layout may not resize it. At 16 loads of a flip-flop
+# clock pin (2.6 fF) and about 2 fF of wire each, GCLK carries 0.075 pF, for which the
+# slow corner gives about 0.48 ns of transition and 0.45 ns of delay.
+set clock_gate_bits 16
+set_clock_gating -cells $clock_gate -max_bits $clock_gate_bits
+
 if {[llength $keep] > 0} {
   set_keep_hierarchy {*}$keep
 }
@@ -33,7 +48,14 @@ synthesize
 report_results > $out/results.txt
 report_cell_usage > $out/cells.txt
 report_estimate -path_count 4 > $out/estimate.txt
-report_checks -digits 3 > $out/worst_path.txt
+
+# The reset is timed here only so that it opens the clock gates. Its buffer tree is built
+# in the layout, and this timing does not buffer wide nets, so its paths are reported
+# apart from the others.
+set reset_port [get_ports i_rst_n]
+set starts [concat [all_registers] [delete_from_list [all_inputs] $reset_port]]
+report_checks -from $starts -digits 3 > $out/worst_path.txt
+report_checks -from $reset_port -digits 3 > $out/reset_path.txt
 
 # The hold loop runs from the macro read data through compare, grant and hold to the macro
 # enables, all within one cycle.
@@ -42,6 +64,6 @@ report_checks -from [get_ports i_mem_rdata*] -to [get_ports o_mem_ce*] -digits 3
 
 # The worst path through the TAP, whose lock gating sits between the pins and the
 # setup network's master select.
-report_checks -through [get_cells u_tap/*] -digits 3 > $out/tap_path.txt
+report_checks -from $starts -through [get_cells u_tap/*] -digits 3 > $out/tap_path.txt
 
 write_netlist $out/$top.v
