@@ -67,18 +67,23 @@ if grep -qE '^(x|undriven|full_case|parallel_case) ' in/ref.findings; then
 fi
 
 # SYNTHESIS
-# The synthesis script runs again with its inner stages written out as hints.
-# The stages do not change the netlist, so this run writes the netlist of make
-# synth, and the hints match it.
+# The synthesis script runs again and writes its inner stages and the hints for
+# its clock gates. The hints can change a netlist a little, so the netlist of
+# this run is the one proved against the RTL.
 source "$tools/kept_units.sh"
 kept_units "$list"
 mkdir -p synth
-if ! TMPDIR=/tmp gatesyn "$tools/equiv_stages.tcl" in/stages synth "$top" "$list" "$lib" "$lef" \
+if ! TMPDIR=/tmp gatesyn "$tools/equiv_stages.tcl" in/hints synth "$top" "$list" "$lib" "$lef" \
   "$sdc" "$threads" "${keep[@]}" >synth/synth.log 2>&1; then
   tail -20 synth/synth.log
   echo "equiv: the synthesis for the hints failed (log in $out/synth/synth.log)"
   exit 1
 fi
+if [ ! -f in/hints/hints.lec ]; then
+  echo "equiv: synthesis wrote no hints (log in $out/synth/synth.log)"
+  exit 1
+fi
+gates=$(grep -c 'sg13g2_lgcp_1 ' synth/"$top".v || true)
 
 # JOBS
 # The netlist of the synthesis run is proved against the RTL. A netlist from
@@ -98,6 +103,16 @@ if [ "$layout" -eq 1 ]; then
   sed -e "s|@TOP@|$top|g" -e "s|@LIB@|$lib|g" -e "s|@BUDGET@|$budget|g" \
     -e "s|@THREADS@|$threads|g" "$tools/equiv_netlist_job.yaml" >layout_job.yaml
 fi
+
+# The hints name the keys that the job needs, and a key missing from the job is a
+# change of synthesis that the check has not been set up for.
+needed=$(sed -n 's/^# the job needs //p' in/hints/hints.lec)
+while read -r key; do
+  if [ -n "$key" ] && ! grep -qxF "$key" job.yaml; then
+    echo "equiv: the hints need '$key', which the job lacks"
+    exit 1
+  fi
+done <<<"$needed"
 
 verdict() {
   case $1 in
@@ -141,6 +156,8 @@ fi
   echo "netlist              $netlist"
   echo "reference            $list, top $top"
   echo "x of the RTL         $golden_x"
+  echo "clock gates          $gates in the synthesized netlist"
+  echo "keys of the hints    $(echo $needed)"
   echo "synthesis to RTL     $rtl_result"
   echo "netlist to synthesis $layout_result"
   echo

@@ -1,11 +1,14 @@
-# Runs synth.tcl with the inner stages written to a folder, as hints for eqcheck.
-set stages [lindex $argv 0]
+# Runs synth.tcl with its inner stages and the hints for its clock gates written to
+# one folder, for eqcheck.
+set hints [lindex $argv 0]
 set argv [lrange $argv 1 end]
 
-# The stages do not change the netlist, so this run writes the same one as make synth.
+# synth.tcl asks for clock gates before synthesize, so the netlist is the same as
+# that of make synth. equiv.sh proves it against that netlist when it is not.
 rename synthesize base_synthesize
 proc synthesize {args} {
-  base_synthesize -stages $::stages {*}$args
+  base_synthesize -stages $::hints {*}$args
+  write_hints $::hints
 }
 
 source [file join [file dirname [info script]] synth.tcl]

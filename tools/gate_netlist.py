@@ -6,6 +6,7 @@ import sys
 
 TOP = "shk_top"
 GATES = "shk_top_gates"
+LATE_CELLS = "cells_late.v"
 
 
 def fail(message):
@@ -33,16 +34,10 @@ def netlist_ports(text):
     return start, re.findall(r"^\s*(?:input|output|inout)\s+(?:\[[^\]]+\]\s*)?(\w+)\s*;", body, re.M)
 
 
-def main():
+def write_wrapper(args):
     # The testbench sets the RTL's parameters, which a netlist lacks. The netlist's top
     # is renamed, and a shk_top with the RTL's header wraps it and stops the run
     # unless every parameter keeps the default that the netlist was built with.
-    parser = argparse.ArgumentParser(description="Wraps a netlist of shk_top for the testbench.")
-    parser.add_argument("netlist")
-    parser.add_argument("rtl_top", help="rtl/shk_top.sv")
-    parser.add_argument("out", help="folder for the renamed netlist and the wrapper")
-    args = parser.parse_args()
-
     text = open(args.netlist).read()
     start, gate_ports = netlist_ports(text)
     header, parameters, rtl_ports = rtl_header(args.rtl_top)
@@ -51,7 +46,6 @@ def main():
         extra = sorted(set(gate_ports) - set(rtl_ports))
         fail(f"the ports differ from the RTL's: missing {missing}, extra {extra}")
 
-    os.makedirs(args.out, exist_ok=True)
     renamed = text[:start.start()] + f"module {GATES}(" + text[start.end():]
     with open(os.path.join(args.out, f"{GATES}.v"), "w") as handle:
         handle.write(renamed)
@@ -72,6 +66,53 @@ def main():
     with open(os.path.join(args.out, f"{TOP}.sv"), "w") as handle:
         handle.write("\n".join(lines))
     print(f"gate_netlist: {len(rtl_ports)} ports, {len(parameters)} parameters checked")
+
+
+def write_late_cells(args):
+    # A gated register sees its clock a few events after the ungated ones in a run
+    # without delays, when an ungated register may already have changed its data.
+    # Every flip-flop's state therefore reaches its outputs a short delay after its
+    # edge, once all clocks of that step have arrived. Latches and the clock gate's
+    # latch stay as the kit writes them.
+    text = open(args.cells).read()
+    register = re.compile(r"^([ \t]*)(ihp_dff\w*)(\s*\(\s*)(\w+)(\s*,.*;)[ \t]*$", re.M)
+    modules = re.split(r"(?=^module\s)", text, flags=re.M)
+    changed = []
+    for index, module in enumerate(modules):
+        found = list(register.finditer(module))
+        if not found:
+            continue
+        if len(found) != 1:
+            fail(f"{args.cells}: a cell holds {len(found)} flip-flop primitives")
+        match = found[0]
+        indent, state = match.group(1), match.group(4)
+        late = [f"{indent}wire {state}_edge;",
+                f"{indent}{match.group(2)}{match.group(3)}{state}_edge{match.group(5)}",
+                f"{indent}buf #({args.clock_to_q}) ({state}, {state}_edge);"]
+        modules[index] = module[:match.start()] + "\n".join(late) + module[match.end():]
+        changed.append(re.match(r"module\s+(\w+)", module).group(1))
+    if not changed:
+        fail(f"{args.cells} holds no flip-flop")
+    with open(os.path.join(args.out, LATE_CELLS), "w") as handle:
+        handle.write("".join(modules))
+    print(f"gate_netlist: {len(changed)} flip-flop cells with outputs {args.clock_to_q} ns after the edge")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Wraps a netlist of shk_top for the testbench.")
+    parser.add_argument("netlist")
+    parser.add_argument("rtl_top", help="rtl/shk_top.sv")
+    parser.add_argument("out", help="folder for the renamed netlist, the wrapper and the cells")
+    parser.add_argument("--cells", required=True, help="the kit's cell models")
+    parser.add_argument("--clock-to-q", default="0.01",
+                        help="delay of every flip-flop output in ns (default 0.01)")
+    args = parser.parse_args()
+    # The cell models count in steps of 10 ps, and a shorter delay rounds to none.
+    if float(args.clock_to_q) < 0.01:
+        fail("the flip-flop outputs need a delay of at least 0.01 ns")
+    os.makedirs(args.out, exist_ok=True)
+    write_wrapper(args)
+    write_late_cells(args)
 
 
 if __name__ == "__main__":
