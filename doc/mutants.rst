@@ -79,6 +79,12 @@ line is gone.
    "M052", "fbm", "rtl/shk_ist_diag.sv:192", "end else if (diag_aw_done) begin", "end else if (!(diag_aw_done)) begin", "fbm_keyon", "killed"
    "M053", "fbm", "rtl/shk_fbm.sv:271", "send_r <= 1'b1;", "send_r <= 1'b0;", "fbm_mem_boundary", "killed"
    "M054", "fbm", "rtl/shk_ist_diag.sv:172", "active_r <= 1'b0;", "active_r <= 1'b1;", "fbm_keyon", "killed"
+   "M055", "rep", "rtl/shk_rep_otp.sv:176", "prog_r <= i_prog_valid & ~o_prog_done;", "prog_r <= i_prog_valid & o_prog_done;", "fuse_verify_program", "killed"
+   "M056", "rep", "rtl/shk_rep_otp.sv:147", "if (cur_load) begin", "if (!(cur_load)) begin", "fuse_load_timing", "killed"
+   "M057", "rep", "rtl/shk_rep_prog.sv:470", "o_need = scan_nxt < FUSE_END;", "o_need = scan_nxt <= FUSE_END;", "fuse_full", "killed"
+   "M058", "rep", "rtl/shk_rep_otp.sv:110", "read_is_next = read_addr_r == following;", "read_is_next = read_addr_r != following;", "fuse_load_timing", "killed"
+   "M059", "auth", "rtl/shk_auth.sv:55", "assign field_load = i_scan.capture || i_scan.shift;", "assign field_load = i_scan.capture && i_scan.shift;", "auth_unlock", "killed"
+   "M060", "auth", "rtl/shk_auth.sv:60", "| ({AUTH_BLOCK_W{i_scan.shift}} & {i_scan.tdi, field_r[AUTH_BLOCK_W-1:1]});", "& ({AUTH_BLOCK_W{i_scan.shift}} & {i_scan.tdi, field_r[AUTH_BLOCK_W-1:1]});", "auth_unlock", "killed"
 
 Checkers on planted bugs
 ------------------------

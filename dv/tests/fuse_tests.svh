@@ -184,6 +184,8 @@ endtask
 // LOAD
 localparam int FIRST_READ_CYCLE = 26;  // as in the OTP model
 localparam int WORD1_GAP = 2;  // from the rvalid of word 0 to the read of word 1
+localparam int LOAD_WORST_DEFAULT = 1599;  // longest full-fuse load, latency 8 and ready high
+localparam int LOAD_WORST_SMALL = 1257;
 
 // Word 0 in cycle 2 of the load, and word 1 two cycles after word 0 returned
 function automatic void fuse_check_first_reads(string step); /*verilator no_inline_task*/
@@ -239,6 +241,12 @@ task automatic test_fuse_load_timing(); /*verilator no_inline_task*/
   $display("full fuse on the %s table, OTP latency 8 and ready high: the load ends in cycle %0d %s",
            REPAIR_DEFAULT_TABLE ? "default" : "small", worst,
            $sformatf("at the longest (%s), limit %0d", fuse_mix_name(worst_mix), LOAD_LIMIT));
+
+  // the longest of these images loads by the cycle that the specification gives
+  if (worst > (REPAIR_DEFAULT_TABLE ? LOAD_WORST_DEFAULT : LOAD_WORST_SMALL)) begin
+    tb_error($sformatf("the longest load ends in cycle %0d, specified by cycle %0d", worst,
+                       REPAIR_DEFAULT_TABLE ? LOAD_WORST_DEFAULT : LOAD_WORST_SMALL));
+  end
 endtask
 
 // Good records, then a bad one, then more good ones that must not load
@@ -521,9 +529,24 @@ task automatic test_fuse_verify_program(); /*verilator no_inline_task*/
   repair_verify(0);
 endtask
 
+// A Program reads from the word of the list end up, and its read-backs lie there too
+function automatic void fuse_check_program_reads(input longint from, input int list_end,
+                                                 input string step); /*verilator no_inline_task*/
+  fuse_request_t list[$];
+  fuse_requests(from, from, list);
+  foreach (list[i]) begin
+    if (!list[i].write && list[i].addr < list_end / OTP_DATA_W) begin
+      tb_error($sformatf("%s: the Program reads word %0d, below the list end %0d", step,
+                         list[i].addr, list_end));
+      return;
+    end
+  end
+endfunction
+
 // Two rounds on two controllers, each memory taking every spare
 task automatic test_fuse_two_rounds(); /*verilator no_inline_task*/
   int first_end;
+  longint from;
   repair_init();
   for (int round = 0; round < 2; round++) begin
     for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
@@ -543,7 +566,9 @@ task automatic test_fuse_two_rounds(); /*verilator no_inline_task*/
       tb_error($sformatf("unfused %h before the Program of round %0d", repair_unfused, round));
     end
     first_end = repair_fuse_used;
+    from = bus_cycle;
     repair_program();
+    fuse_check_program_reads(from, first_end, $sformatf("round %0d", round));
     for (int i = 0; i < u_otp.log_size(); i++) begin
       if (u_otp.log_addr(i) < first_end / 32) begin
         tb_error($sformatf("round %0d wrote OTP word %0d, below the list end %0d", round,
@@ -557,6 +582,7 @@ task automatic test_fuse_two_rounds(); /*verilator no_inline_task*/
 endtask
 
 task automatic test_fuse_full(); /*verilator no_inline_task*/
+  longint from;
   repair_init();
   for (int variant = 0; variant < 2; variant++) begin
     fuse_image_clear();
@@ -574,7 +600,9 @@ task automatic test_fuse_full(); /*verilator no_inline_task*/
     plan_enable[8] = 1'b1;
     fuse_cell_fault(8, 4, 1);
     fuse_test_and_apply(1);
+    from = bus_cycle;
     repair_program(PROGRAM_FULL);
+    fuse_check_program_reads(from, repair_fuse_used, $sformatf("variant %0d", variant));
   end
 endtask
 
