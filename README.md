@@ -9,11 +9,13 @@ device's key. Failing memory reads can be uploaded for diagnosis, a power
 budget schedules the concurrent BIST runs, and the bus splits into two
 segments that stream side by side. It targets IHP SG13G2.
 
-This is release 1.2. It adds the fail-bitmap upload, the power-budgeted
-scheduler and the parallel bus segments to release 1.1. Every feature below is
-built and runs at the top level, the whole block is laid out at full size and
-proved equal to its RTL, and the known issues at the end list what is still
-open.
+This is release 1.3. It takes area out of release 1.2 without changing what
+the block does: synthesis puts the library's clock gate in front of register
+banks, the layout's hold repair works to margins measured on this design, and
+the fuse manager decides each OTP request a cycle ahead in a register, so every
+request leaves one cycle later than before. Every feature below is built and
+runs at the top level, the whole block is laid out at full size and proved
+equal to its RTL, and the known issues at the end list what is still open.
 
 ```
   TCK/TMS/TDI/TRST --> shk_tap --+--> shk_cfg setup network --> node, controller, collar, FIFO, loader, LBIST segments
@@ -93,7 +95,8 @@ test per group also under Verilator.
   unfused memory, covers an interrupted Program's bits with skip records,
   reads every word back and writes the list end last, and refuses what the
   specification's contention table refuses, a Program while an analysis
-  runs included.
+  runs included. Each OTP request is decided a cycle ahead and held in a
+  register, so no path runs from the position arithmetic to the OTP port.
 - **Logic BIST.** One 32-bit PRPG with a phase shifter feeds the 16 channels
   of every selected core. A run is `N + 1` loads of `L` shifts with a
   four-phase capture on all selected cores at once between loads, bounded by a
@@ -139,6 +142,13 @@ test per group also under Verilator.
   fuse commands behind a key, fail-log head and pop, and the status of every
   unit. The C header is hand-written and a test compiles it into the
   testbench's C side and uses its offsets.
+- **Clock gates.** Synthesis turns the shared enable of a register bank into
+  the library's integrated clock gate (`sg13g2_lgcp_1`), with at most 16
+  registers behind one gate for its single drive strength. The RTL keeps its
+  enables and instantiates no gate. A register with a synchronous reset is
+  reset with its gate open, which the synthesis report checks on the netlist.
+  The block is not scan-inserted. A scan insertion would put the scan-enabled
+  gate of the library (`sg13g2_slgcp_1`) in place of each gate.
 - **Build options.** `IST_EN`, `BIRA_EN`, `COMPARE_EN`, `LBIST_EN`,
   `AUTH_EN`, `FBM_EN` and `SCHED_EN` builds pass lint, elaboration and a smoke
   test. `BUS_SEGMENTS = 1` builds the single bus of release 1.1 and passes
@@ -148,16 +158,21 @@ test per group also under Verilator.
 
 | Figure | Result | Target | Make target |
 | --- | --- | --- | --- |
-| Node, 16 channels | 2,175 cells | at most 2,500 | `make synth` |
-| Collar, 16K x 64 | 466 cells | at most 600 | `make synth` |
-| Collar, 4K x 64 | 446 cells | at most 600 | `make synth` |
-| Collar, 1K x 32 | 331 cells | at most 600 | `make synth` |
-| Whole block, synthesis | 91,451 cells, clock met by 0.20 ns (synthesis estimate, slow corner) | 64 MHz | `make synth` |
-| Timing margin | the same design still meets a 14.06 ns clock (90 % of the period), by 0.05 ns | 10 % of the period on every path | `make synth` |
-| Whole block, layout | every net routed (131,747), no router DRC violation, worst setup slack 1.831 ns (slow corner) and 2.369 ns (fast), worst hold slack 0.554 ns (slow) and 0.131 ns (fast) | no negative slack at 64 MHz, slow and fast corners | `make pnr` |
-| Hold loop, layout | setup 1.831 ns and hold 4.065 ns (slow corner), setup 5.485 ns and hold 2.704 ns (fast) | no negative slack | `make pnr` |
-| Routed netlist equal to the RTL | equivalent, in two proofs (synthesized netlist to RTL, routed to synthesized netlist) | equivalent, no undecided result | `make equiv` |
-| Netlist in the simulator | `fuse_repair_flow` (seed 13), `lbist_gate`, `auth_gate`, `fbm_default_table`, `sched_bringup`, `seg_pins_two_sets` and `gate_reset_x` pass on the synthesized netlist, default table | one top-level test through every unit, an unlock, a logic BIST run, a diagnosed March, a scheduled test and a parallel-mode test, every control output known after reset from x | `make gate` |
+| Node, 16 channels | 1,881 cells (2,175 in release 1.2) | at most 2,500 | `make synth` |
+| Collar, 16K x 64 | 386 cells (466) | at most 600 | `make synth` |
+| Collar, 4K x 64 | 382 cells (446) | at most 600 | `make synth` |
+| Collar, 1K x 32 | 265 cells (331) | at most 600 | `make synth` |
+| Whole block, synthesis | 71,112 cells (91,451 in release 1.2), clock met by 0.82 ns (synthesis estimate, slow corner) | 64 MHz | `make synth` |
+| Clock gates, synthesis | 1,953 gates in front of 12,459 of the 15,677 registers, at most 8 behind one gate, and 4,992 of the 6,018 registers with a reset behind a gate that the reset opens | every reset register reset with its gate open | `make synth` |
+| Timing margin | the same design still meets a 14.06 ns clock (90 % of the period), by 0.13 ns | 10 % of the period on every path | `make synth` |
+| Paths before repair (ideal clock, wires by fan-out) | worst path 1.252 ns (fail-bitmap configuration to its dropped count), hold loop 2.230 ns, worst path through the TAP 2.373 ns (TDO latch to `o_tdo`); release 1.2's worst path, the fuse manager's walk to its OTP request, missed by 1.392 ns | every path meets the clock | `make synth` |
+| Whole block, layout | every net routed (99,311), no router DRC violation, worst setup slack 1.861 ns (slow corner) and 2.457 ns (fast), worst hold slack 0.290 ns (slow) and 0.085 ns (fast) | no negative slack at 64 MHz, slow and fast corners | `make pnr` |
+| Logic area, layout | 95,860 cells and 1.591 mm² of logic cells, 25.3 % fewer cells and 15.8 % less area than release 1.2's 128,296 cells and 1.89 mm² | at most 1.61 mm² (15 % less) | `make pnr` |
+| Hold repair, layout | 8,103 delay cells (0.131 mm²) and 3,432 hold buffers (0.025 mm²), against 20,989 delay cells (0.32 mm²) in release 1.2 | within the hold budget below | `make pnr` |
+| Clock gates, layout | all 1,953 gates kept unchanged, enable checks met by 2.765 ns (setup) and 0.483 ns (hold) at the slow corner, 6.246 ns and 0.201 ns at the fast one | no negative slack | `make pnr` |
+| Hold loop, layout | setup 1.861 ns and hold 5.428 ns (slow corner), setup 5.498 ns and hold 3.281 ns (fast) | no negative slack | `make pnr` |
+| Routed netlist equal to the RTL | equivalent, in two proofs (synthesized netlist to RTL in 43 s with synthesis's hints for the 1,953 gates, routed to synthesized netlist in 16 s) | equivalent, no undecided result | `make equiv` |
+| Netlist in the simulator | `fuse_repair_flow` (seed 13), `lbist_gate`, `auth_gate`, `fbm_default_table`, `sched_bringup`, `seg_pins_two_sets`, `gate_gated_shift`, `gate_reset_traffic` and `gate_reset_x` pass on the synthesized netlist with its clock gates and on the routed netlist (`NETLIST=` the layout's), default table | one top-level test through every unit, an unlock, a logic BIST run, a diagnosed March, a scheduled test, a parallel-mode test, the setup network and repair chain shifted through gated segments, a reset in mid-traffic, every control output known after reset from x | `make gate` |
 | Logic BIST run time | equal to the specification's formula `2 + (N + 1) L + sum(2 + w_k + d_k)` in every run, 7 cycles for L = 1, N = 1 and an acknowledge after one cycle, up to 48 in the longer runs | the formula | `make test` (`lbist_timing`) |
 | Logic BIST signatures | equal to the C model's on every core, over four seeds and L equal to, shorter and longer than the chains | the C model | `make test` (`lbist_signatures`, `lbist_inject`) |
 | Lock response after a verify | the status scanned right after the verify at TCK = clk/4 shows the TAP open. Ready reads 0 over APB 31 cycles after the nonce is taken and 1 at 34 | the final status at the next Capture-DR, ready from 33 cycles | `make test` (`auth_unlock`) |
@@ -166,7 +181,7 @@ test per group also under Verilator.
 | March C- on 16K x 64 | 163,840 cycles for N = 16,384 | at most 10N + 64 | `make test-default-table` |
 | Capture response limit, six-core stream | no overrun at 7 cycles, overrun at 8 | 7 cycles | `make test` (`net_capture_limit`, `net_capture_late`) |
 | Repair rate | 8,933 of 8,933 repairable maps (100.00 %) over 10,000 seeded maps, no false repair | at least 98 % | `make repair-rate` (400 maps in `make test`) |
-| Fuse load, full fuse, OTP latency 8 | 1,594 cycles (default table), 1,222 (small table) | at most 2,000 | `make test-default-table`, `make test` (`fuse_load_timing`) |
+| Fuse load, full fuse, OTP latency 8 | 1,599 cycles (default table) and 1,257 (small table), against 1,576 and 1,231 for the same fuse images before each OTP request took its added cycle; first read in cycle 26 of the load | at most 2,000 | `make test-default-table`, `make test` (`fuse_load_timing`) |
 | PLAY rate at AXI read latency 16 | 1.00 bus word per cycle | one word per cycle | `make test` (`ist_play_rate`) |
 | Split six-core set, two bus segments, P = 24 | 95.36 % on each segment, 7 words of overhead per pattern, 774 of 1,510 serial cycles (51.3 %), the same from the pins and from the sequencer at AXI read latency 16, no overrun with every acknowledge at the released limit | at least 95 % per segment, at most 8 words, at most 55 % of the serial cycles | `make seg-figures` (`seg_split_pins`, `seg_split_ist`) |
 | Two-lane PLAY at AXI read latency 16 | 1.00 bus word per cycle on each lane, no gap after the first word | no gap on either lane | `make test` (`seg_play_rate`) |
@@ -177,12 +192,39 @@ test per group also under Verilator.
 | Line and branch coverage of the RTL | 97.2 % of lines (1,052 of 1,082), 99.0 % of branches (782 of 790), all 127 cover points hit, with the exclusions of `dv/coverage/exclusions.txt` | at least 90 % | `make coverage` |
 | Planted bugs | 43 of 50 killed, 7 proved equivalent, none waived | every row killed or proved, at most two waived | `make mutants` |
 
-The layout of `make pnr` holds 128,296 cells (1.89 mm² of cells, 64.8 % of a
-1,750 um square die) after the clock tree, port buffers and hold repair. Its
-report also gives the reset at 2.512 ns of setup and 0.398 ns of hold slack at
-the worst corners, and the two paths that synthesis flags as the tightest:
-memory read data into a controller's address index (3.377 ns at the slow
-corner) and the fuse manager's walk field into the OTP address (3.728 ns).
+The layout of `make pnr` holds 95,860 cells (1.59 mm² of cells, 72.3 % of the
+core of a 1,526 um square die) after the clock tree, port buffers and hold
+repair. One clock tree drives every register, gated or not, so the gates sit
+inside the balanced tree. Its report also gives the reset at 2.332 ns of setup
+and 0.185 ns of hold slack at the worst corners, and memory read data into a
+controller's address index at 4.202 ns (slow corner). The fuse manager's walk
+field no longer reaches the OTP address in one cycle, so that watched path
+reports no timed path.
+
+Hold repair pads every end point to a margin over the SDC's 0.1 ns hold
+uncertainty: 0.1 ns for paths into registers and 0.16 ns for the output ports,
+which the flow applies in a second repair after the clock tree
+(`syn/cts_post.tcl`). The margins come from six trial layouts of the gated
+design, which lost up to 0.076 ns of hold slack into registers and up to
+0.131 ns to the memory ports between the estimate after the clock tree and
+the routed, extracted result. The final layout lost at most 0.058 ns and
+0.050 ns there (its hold drift lines). The estimates use wire values that
+follow the extraction rules (`syn/layer_rc.tcl`), because the platform's
+values made the long wires and the top of the clock tree too slow and so
+nearly doubled the error at the ports. The hold budget of `make pnr`, by the
+class of end point that each repair cell serves:
+
+| End points | Delay cells | Hold buffers | Area |
+| --- | --- | --- | --- |
+| Memory-port outputs (`o_mem_*`) | 6,280 | 1,211 | 0.111 mm² |
+| Shift and chain bits (segment and shadow registers) | 8 | 1,499 | 0.011 mm² |
+| Gated banks | 785 | 330 | 0.015 mm² |
+| Clock-gate enables | 4 | 7 | under 0.001 mm² |
+| Ungated registers | 1,026 | 385 | 0.019 mm² |
+| Other ports | 0 | 0 | 0 |
+
+The memory ports keep their delay cells whatever the margin, because the
+macros' hold time of up to 0.85 ns is in their output delays.
 
 `make formal` proves, at small sizes, that the analysis candidate update
 covers every record and never assigns a spare twice, that the engine feeds
@@ -214,58 +256,86 @@ wait, the same properties run in every `make test` as concurrent assertions,
 in the RTL or in the checkers of `dv/checkers`.
 
 `make synth` reports the hold loop (from `i_mem_rdata` through compare, grant
-and hold to `o_mem_ce`) at 0.875 ns of slack by its estimate, and the worst
-path through the TAP, from the lock state through the TAP's ownership, the
-setup network's change of master and the restarted fuse load to the OTP, at
-1.233 ns with an ideal clock before repair. Synthesis spends
-spare slack on area, which is why the margin is checked by the build at 90 %
-of the period.
+and hold to `o_mem_ce`) at 2.104 ns of slack by its estimate. With an ideal
+clock before repair, every path meets the clock, and `make synth` fails if one
+does not. The worst is 1.252 ns, and the worst through the TAP 2.373 ns. The
+path from the lock through the TAP's ownership and the restarted fuse load
+ends at the fuse manager's decision register, and like every path through
+the TAP it has at least those 2.373 ns. The reset is timed in synthesis only to open the clock gates, and its
+buffer tree is built in the layout, so its paths are reported apart (1.025 ns
+without a tree). Synthesis spends spare slack on area, which is why the
+margin is checked by the build at 90 % of the period.
 
-Against the architecture's estimates (not targets), `make synth` reports:
+Against release 1.2 and the architecture's estimates (not targets), `make
+synth` reports the largest instance of each unit, with its clock gates and the
+registers behind them:
 
-| Unit | Cells | Estimate |
-| --- | --- | --- |
-| Analysis engine, each | 10,235 | 6,000 |
-| Fuse manager | 4,274 | 2,000 |
-| March controller, each | 3,307 | 1,500 |
-| Setup-network top | 1,157 | 600 |
-| Sequencer | 3,593 | 4,000 |
-| Diagnosis writer | 437 | 300 |
-| Registers | 1,254 | 1,200 |
-| TAP | 251 | 400 |
-| Logic BIST | 2,260 | 2,500 |
-| Logic BIST port multiplexers | 347 | 150 |
-| Test-access lock | 1,766 | 1,600 |
-| Fail-bitmap unit | 1,836 | 2,000 |
-| Scheduler | 1,657 | 1,000 |
-| Pipe with both bus segments | 500 | 400 for the bus segments |
+| Unit | Cells | Release 1.2 | Gates | Gated registers | Estimate |
+| --- | --- | --- | --- | --- | --- |
+| Analysis engine, each | 7,121 | 10,235 | 296 | 1,680 of 1,962 | 6,000 |
+| Fuse manager | 3,415 | 4,274 | 97 | 531 of 605 | 2,000 |
+| March controller, each | 2,708 | 3,307 | 53 | 366 of 468 | 1,500 |
+| Fault FIFO, each | 937 | not listed | 46 | 318 of 356 | none given |
+| Node, each | 1,881 | 2,175 | 27 | 206 of 355 | 2,500 (limit) |
+| Collar, 16K x 64 | 386 | 466 | 8 | 54 of 61 | 600 (limit) |
+| Setup-network top | 744 | 1,157 | 26 | 204 of 213 | 600 |
+| Sequencer | 2,765 | 3,593 | 78 | 548 of 647 | 4,000 |
+| Diagnosis writer | 446 | 437 | 1 | 3 of 17 | 300 |
+| Registers | 1,004 | 1,254 | 19 | 140 of 159 | 1,200 |
+| TAP | 204 | 251 | 7 | 44 of 54 | 400 |
+| Logic BIST | 1,939 | 2,260 | 56 | 438 of 482 | 2,500 |
+| Logic BIST port multiplexers | 346 | 347 | 0 | none | 150 |
+| Test-access lock | 1,604 | 1,766 | 18 | 142 of 342 | 1,600 |
+| Fail-bitmap unit | 1,271 | 1,836 | 38 | 282 of 343 | 2,000 |
+| Scheduler | 1,426 | 1,657 | 25 | 188 of 206 | 1,000 |
+| Pipe with both bus segments | 473 | 500 | 5 | 29 of 109 | 400 for the bus segments |
 
 ## Known issues
 
 - **Synthesis margin.** The build at 90 % of the period meets its clock by
-  0.05 ns. Synthesis trades that slack against area differently from run to
-  run (0.02 ns to 0.18 ns in earlier builds), and the layout meets every path
-  at the slow corner with at least 1.83 ns to spare.
+  0.13 ns. Synthesis trades that slack against area differently from run to
+  run (0.002 ns to 0.23 ns in the builds with clock gates), and the layout
+  meets every path at the slow corner with at least 1.86 ns to spare.
 - **Area over estimates.** The engine, the fuse manager, the controller, the
   setup-network top, the lock, the logic BIST's port multiplexers, the
   scheduler and the diagnosis writer are over the architecture's estimates, as
   listed above. The scheduler checks each controller's groups at the start
   with an adder tree of its own per requester, and the writer's beat
-  multiplexer, address adder and buffer compare take most of its cells. The 152 multiplexers of the
-  core ports take two cells each in this library, and the lock's flops need a
-  multiplexer each to hold, which the estimates left out. About 1,870 of the engine's 1,960 flip-flops are its 8 x 234-bit
-  candidate store. The library has no enable flip-flop, so every stored bit
-  costs a flip-flop and a multiplexer. Gating the store's write clock would
-  save most of the multiplexers, but the library's clock-gate cell is marked
-  as not to be used, so the design does not rely on it.
-- **Layout area and hold margin.** The layout adds about a quarter to the cell
-  area, mostly hold buffers for the 0.2 ns hold margin at the fast corner,
-  because nearly every register's feedback path is short. Hold repair stops
-  at its buffer limit and the rest is repaired after global routing, so the
-  fast-corner hold slack of 0.131 ns (from a collar's shadow register to its
-  macro's spare-row port) is below the margin the repair aims for, though not
-  negative. At 60 % core utilization hold failed by 0.039 ns in release 1.0,
-  so the layout keeps 50 %, and the die grew with the block.
+  multiplexer, address adder and buffer compare take most of its cells. The
+  152 multiplexers of the core ports take two cells each in this library,
+  which the estimates left out. About 1,870 of the engine's 1,960 flip-flops
+  are its 8 x 234-bit candidate store, of which the clock gates now cover
+  1,680 bits. The spare-enable bits of each candidate (576 bits over the three
+  engines) are built as set-only logic and keep their multiplexers.
+- **Banks left without a gate.** Synthesis leaves an enable as a multiplexer
+  where the bank is small, the enable is late or gating saves nothing. The
+  lock's key register reloads every cycle and its cipher state shares its hold
+  path with the final key addition, so neither is gated (200 of the lock's 342
+  registers). The few read-only bits of each configuration segment load at
+  capture under an enable of their own and keep their multiplexers. The
+  Program unit's 32-bit data register came out three cells larger with a gate
+  and is written as before.
+- **Reset timed in synthesis.** Every register with a reset has the reset in
+  its enable, and an enable without timing keeps its multiplexer, so the SDC
+  times `i_rst_n` in synthesis as well. Synthesis builds no tree for the reset,
+  so `make synth` reports its paths apart and does not fail on them. The
+  layout builds the tree and meets them. The ideal-clock report put the reset
+  at -0.002 ns in one build during the work and at 1.025 ns in the final one.
+- **Hold margins.** The two margins keep 0.024 ns (registers) and 0.029 ns
+  (ports) over the largest estimate error seen on six trial layouts, and the
+  error moved by about 0.02 ns between runs, so the reserve is thin. The port
+  margin is applied by a hook that takes the registers out of a second hold
+  repair with a temporary false path and puts them back, because the flow has
+  one margin for all end points. With one margin of 0.14 ns for all, a trial
+  came to 1.6107 mm², just over the aim. Memory-port hold is timed against an
+  ideal capture clock, so it also depends on this block's own clock latency.
+  The chain class of the hold budget is found by register name (`*shift_r*`,
+  `*shadow_r*`, which also takes the TAP's shift registers), so a renamed
+  register would move to another class.
+- **Utilization.** The core is 72.3 % full at 60 % utilization. At this die
+  size the 7,301 pins take every track of the edge. Five layouts ran at this
+  setting, all without negative slack, and the release 1.0 failure of hold at
+  60 % came before the clock gates and the measured margins.
 - **No sign-off beyond the router.** No KLayout DRC or LVS was run on the
   layout and no metal density fill was added.
 - **Equivalence limits.** The routed netlist is proved equal to the RTL
@@ -275,7 +345,19 @@ Against the architecture's estimates (not targets), `make synth` reports:
   holds x constants where clocked case statements of the TAP, the node and
   the sequencer set a register in several branches. They are masked by the
   register's enable, but the proof lets the netlist fill them with any
-  value.
+  value. The proof reads each clock gate as the enable of the registers
+  behind it, on synthesis's hints, so the gate's latch and AND are not
+  checked as a circuit, and a glitch on a gated clock is left to the cell and
+  the layout's enable checks. A planted fault in a gate of a deep unit ended
+  with no answer after an hour rather than with a difference, which still
+  fails `make equiv`.
+- **Netlist runs.** In the simulator without delays a register behind a gate
+  would take its edge a few events after the registers on the plain clock,
+  which may already show their new values. The netlist runs therefore use a
+  copy of the kit's cell models in which every flip-flop drives its outputs
+  through a 10 ps buffer, so every edge of a time step lands before any
+  register output moves. Latches, the gate's own included, keep the kit's
+  models. A pass says nothing about timing.
 - **Fuse Program time.** Program rotates the repair chain and reads every
   programmed word back, several thousand cycles plus the OTP's programming
   time, with every memory blocked throughout. The specification sets no limit.
@@ -283,6 +365,19 @@ Against the architecture's estimates (not targets), `make synth` reports:
   patterns at its size. The load proof shows that a load that ends leaves the
   right content, at three memories and a 64-bit fuse. That every load ends is
   shown by the fuse tests only.
+- **OTP request checks.** The OTP model checks every request cycle that the
+  specification states, in every test. The first read of a restarted load is
+  not checked against its cycle 26, because the load's cycle 0 cannot be seen
+  at the ports. A decided request can never meet a restarted load, because
+  the chain SIB closes only while the loader is idle, so that half of the drop
+  rule is checked by an assertion in the RTL only. `fuse_load_timing` holds
+  the load against the specification's two figures, which it repeats, and its
+  fuse images are drawn on fixed seeds.
+- **Reset values at the ports.** The specification gives reset values for
+  some outputs only while `i_rst_n` is low, and none for `o_irq`,
+  `o_mem_we` or `o_otp_we`, nor a cycle for `o_tdo_en` after the reset.
+  `gate_reset_traffic` checks those as known only, and `o_tdo_en` low in the
+  first cycle after the reset.
 - **Analysis windows.** A March start, a chain-SIB open or a Program while
   `analysis_busy` is 1 and the controller is idle must be refused, but the
   controller stays busy until its records are in the engine, so no test
