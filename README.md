@@ -189,8 +189,8 @@ test per group also under Verilator.
 | Fail entries in memory | 399 entries into a buffer across 4 KB boundaries, no burst across one, every entry equal to the C model's | no burst across 4 KB, the C model | `make test` (`fbm_mem_boundary`) |
 | Scheduler grants, four requests in one cycle, a budget that never binds | granted 11, 12, 13 and 14 cycles after the Update-DR, one to four cycles after their requests, every March C- group in 10N cycles | each grant within five cycles, 10N + 64 | `make test` (`sched_four`) |
 | Scheduler with a budget that binds | the running weight at the ports reaches the budget and never exceeds it, every grant in the C model's cycle and order | never above the budget, arrival order | `make test` (`sched_binding`) |
-| Line and branch coverage of the RTL | 97.2 % of lines (1,052 of 1,082), 99.0 % of branches (782 of 790), all 127 cover points hit, with the exclusions of `dv/coverage/exclusions.txt` | at least 90 % | `make coverage` |
-| Planted bugs | 43 of 50 killed, 7 proved equivalent, none waived | every row killed or proved, at most two waived | `make mutants` |
+| Line and branch coverage of the RTL | 97.3 % of lines (1,074 of 1,104), 99.0 % of branches (798 of 806), all 127 cover points hit, with the exclusions of `dv/coverage/exclusions.txt` | at least 90 % | `make coverage` |
+| Planted bugs | 49 of 56 killed, 7 proved equivalent, none waived | every row killed or proved, at most two waived | `make mutants` |
 
 The layout of `make pnr` holds 95,860 cells (1.59 mm² of cells, 72.3 % of the
 core of a 1,526 um square die) after the clock tree, port buffers and hold
@@ -409,8 +409,11 @@ registers behind them:
   three width functions run only at elaboration, so their 10 lines and 6
   branches read as uncovered too. One branch of the scheduler's assertion
   logic, taken when its configuration is shifted while a request waits or a
-  group runs, is never reached, because no test does that. All of these are
-  counted as missed, not excluded.
+  group runs, is never reached, because no test does that. Nor is one arm of
+  the fuse parser's write position (`write_started` in `shk_rep_parse`),
+  which by our reading is taken when a record's last bit and the next
+  record's start bit fall in one two-bit parse step. All of these are counted
+  as missed, not excluded.
 - **Planted-bug draw.** The draw on the logic BIST took its files when the
   port multiplexers still sat in `shk_top`. One of its four rows fell on a
   line of the top that is not logic BIST logic (the controllers' start
@@ -488,23 +491,25 @@ of the cores and prints each stage's wall-clock and processor time. `make
 lint test elab mutants formal coverage` runs the same checks one after the
 other.
 
-The last `.ci/run` on a fresh clone with an empty HOME took 17 minutes 50
-seconds on eight cores and used 116 minutes of processor time:
+The last `.ci/run` on a fresh clone with an empty HOME took 13 minutes 9
+seconds on eight cores and used 87 minutes of processor time, with 272 tests
+passed:
 
 | Stage | Wall clock | Processor time |
 | --- | --- | --- |
-| coverage | 17:44 | 51:28 |
-| test | 10:56 | 32:47 |
-| mutants | 13:12 | 22:40 |
-| formal | 8:44 | 7:44 |
-| lint | 1:37 | 0:51 |
-| elab | 0:02 | 0:02 |
+| coverage | 13:09 | 35:38 |
+| test | 9:04 | 25:37 |
+| mutants | 11:17 | 18:38 |
+| formal | 7:54 | 6:07 |
+| lint | 1:21 | 0:33 |
+| elab | 0:06 | 0:01 |
 
-The same run held to two cores of that machine (`taskset -c 0,1`, which the
-stages take as two cores) passed in 74 minutes with 124 minutes of processor
-time, against CI's limit of 120 minutes. Coverage ended last. It gets one job
-of the two, so once the other stages have ended one core stays idle for its
-last 25 minutes.
+The run of release 1.2's suite held to two cores of that machine (`taskset -c
+0,1`, which the stages take as two cores) passed in 74 minutes with 124
+minutes of processor time, against CI's limit of 120 minutes. The present
+suite was not run on two cores. It took less processor time on eight.
+Coverage ended last there. It gets one job of the two, so once the other
+stages have ended one core stays idle for its last 25 minutes.
 
 A test group is a file `dv/tests/GROUP_tests.svh` with a task
 `run_GROUP_test`, which `dv/tb/shk_tb.sv` includes and calls, and a list
