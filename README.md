@@ -372,7 +372,14 @@ registers behind them:
   the chain SIB closes only while the loader is idle, so that half of the drop
   rule is checked by an assertion in the RTL only. `fuse_load_timing` holds
   the load against the specification's two figures, which it repeats, and its
-  fuse images are drawn on fixed seeds.
+  fuse images are drawn on fixed seeds. Every program word is read back before
+  the next one, so the bound between two program requests is never reached,
+  and the OTP model always drops `i_otp_ready` after a program, so a program
+  that keeps it high is not tested.
+- **Planted-bug runs.** `scripts/mutants_run.py` selects rows by unit only,
+  so single rows were run through a driver outside the repository, and only
+  its `--record` option writes the result column, which `make mutants` does
+  not pass.
 - **Reset values at the ports.** The specification gives reset values for
   some outputs only while `i_rst_n` is low, and none for `o_irq`,
   `o_mem_we` or `o_otp_we`, nor a cycle for `o_tdo_en` after the reset.
