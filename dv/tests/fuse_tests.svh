@@ -1216,12 +1216,15 @@ task automatic test_fuse_request_boundary(); /*verilator no_inline_task*/
   repair_load(1'b1);
   fuse_requests(u_otp.load_start, u_otp.load_start, fuse_reference);
   fuse_check_first_reads("undisturbed load");
-  if (fuse_reference.size() < 2) return;
+  if (fuse_reference.size() < 2) begin
+    tb_error("the power-on load made fewer than two requests");
+    return;
+  end
   pending[0] = int'(fuse_reference[0].raised) - 1;
   pending[1] = int'(fuse_reference[0].returned) + 1;
 
   // i_rst_n and i_trst_n in the cycles before word 0 and word 1 are raised,
-  // which are cycle 1 and the cycle after word 0 returned when word 0 is on time
+  // which are the cycle before word 0 and the cycle after word 0 returned
   foreach (pending[p]) fuse_pulse_in_load(PENDING_RESET, pending[p]);
   foreach (pending[p]) fuse_pulse_in_load(PENDING_TRST, pending[p]);
 
