@@ -511,12 +511,10 @@ passed:
 | lint | 1:21 | 0:33 |
 | elab | 0:06 | 0:01 |
 
-The run of release 1.2's suite held to two cores of that machine (`taskset -c
-0,1`, which the stages take as two cores) passed in 74 minutes with 124
-minutes of processor time, against CI's limit of 120 minutes. The present
-suite was not run on two cores. It took less processor time on eight.
-Coverage ended last there. It gets one job of the two, so once the other
-stages have ended one core stays idle for its last 25 minutes.
+The same run held to two cores of that machine (`taskset -c 0,1`, which the
+stages take as two cores) passed in 48 minutes 29 seconds with 84 minutes of
+processor time, against CI's limit of 120 minutes. Coverage ended last
+(48:29), after test (35:13), mutants (34:20) and formal (13:13).
 
 A test group is a file `dv/tests/GROUP_tests.svh` with a task
 `run_GROUP_test`, which `dv/tb/shk_tb.sv` includes and calls, and a list
