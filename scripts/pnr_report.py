@@ -321,6 +321,8 @@ def main():
             path = paths[("gate", corner, check)]
             if gates and path is None:
                 failures.append(f"no clock gate enable is timed for {check} at the {corner} corner")
+            elif path is not None and path["slack"] < 0:
+                failures.append(f"clock gate enable {check} slack is negative at the {corner} corner")
     if gates != synthesized_gates:
         failures.append(f"synthesis wrote {synthesized_gates} clock gates, the layout holds {gates}")
     if cell_area > AREA_AIM:
