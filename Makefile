@@ -33,8 +33,10 @@ build/lint/%.log: FORCE
 	@echo "lint $*: clean"
 
 # SIMULATION
+# TEST_ARGS passes further options to the runner, for example
+# TEST_ARGS="--only mem_marchc_one --out build/one".
 test:
-	python3 dv/run_tests.py --out build/test -j $(JOBS)
+	python3 dv/run_tests.py --out build/test -j $(JOBS) $(TEST_ARGS)
 
 test-default-table:
 	python3 dv/run_tests.py --table default --out build/test-default-table -j $(JOBS)

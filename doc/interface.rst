@@ -672,7 +672,7 @@ TDI end of every scan, and one written for release 1.0 eight bits.
      - 277
    * - 18 + 20c
      - controller ``c`` status
-     - 15
+     - 16
    * - 19 + 20c
      - fault FIFO ``c`` configuration
      - 4
@@ -912,10 +912,44 @@ Controller configuration segment
      - Address order, 0 up, 1 down
    * - 3:1
      - ``count``
-     - Operations, 1 to 6. 0 and 7 are reserved.
+     - Operations, 1 to 6. 0 makes the element a pause. 7 is reserved.
    * - 2k+5:2k+4
      - ``op[k]``
      - Operation ``k`` (k = 0 to 5): bit 0 write, bit 1 inverted background
+
+An element with ``count`` 1 to 6 is an access element. An element with
+``count`` 0 is a pause of ``D`` cycles, in which the controller issues no
+operation (see Pauses). Its other bits are read as follows, and ``down`` is
+ignored:
+
+.. list-table:: Pause element
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - ``down``
+     - Ignored
+   * - 3:1
+     - ``count``
+     - 0
+   * - 7:4
+     - ``mantissa``
+     - ``m``, 0 to 15
+   * - 12:8
+     - ``exponent``
+     - ``x``, 0 to 31. Values above 18 act as 18.
+   * - 15:13
+     -
+     - Ignored. Write 0.
+
+The duration of a pause is ``D = (16 + m) * 2^(min(x, 18) + 2)`` cycles. The
+shortest pause (``16'h0000``) is 64 cycles, and the longest (``m`` = 15,
+``x`` 18 or more, for example ``16'h12F0``) is ``31 * 2^20`` = 32,505,856
+cycles, 508 ms at 64 MHz. Between two neighbouring codes ``D`` grows by
+``2^(min(x, 18) + 2)``, which is at most a sixteenth of ``D``. For example
+``16'h0A50`` (``m`` = 5, ``x`` = 10) is ``21 * 2^12`` = 86,016 cycles.
 
 An operation is ``r0`` (read, expect background), ``r1`` (read, expect
 inverted background), ``w0`` or ``w1``. The reset microcode is March C-,
@@ -968,11 +1002,22 @@ Controller status segment
    * - 14
      - ``refused``
      - The last start was refused. Cleared by an accepted start.
+   * - 15
+     - ``pausing``
+     - The controller is in a pause (see Pauses).
 
 A start while busy is ignored. A start is refused while the repair-chain SIB
-is open, while the loader owns the chain, or while the controller's
-``analysis_busy`` is 1. With the scheduler on, an accepted start is first
-checked against the budget (see Power-budgeted scheduler).
+is open, while the loader owns the chain, while the controller's
+``analysis_busy`` is 1, or when no element from 0 to ``last`` is an access
+element (a microcode of pauses only, or one whose access elements all lie
+past ``last``). Such a microcode would issue no access in any group, so no
+group would ever release its granted weight. A refused start sets
+``refused`` and changes nothing else. With the scheduler on, an accepted start
+is first checked against the budget (see Power-budgeted scheduler).
+
+Release 1.4 added ``pausing``, so the controller status segment grew from 15
+to 16 bits. This is an interface change: a scan that passes through an open
+controller status segment is one bit longer for each.
 
 Fault FIFO configuration segment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1610,6 +1655,10 @@ column ``p = b * mux + k``, is:
 
 and it is inverted for ``r1`` and ``w1``. A write writes the expected data.
 
+Between the elements of a group the controller adds no cycle: the first
+operation of an access element issues in the cycle after the last operation
+of the element before it, unless hold or a pause (below) delays it.
+
 A run without failures takes at most ``10 N + 64`` cycles per group for March
 C-, counted from the cycle of the first to the cycle of the last macro access
 of the group, both included. ``busy`` falls only after every record of the
@@ -1617,6 +1666,66 @@ run is in the FIFO and, for a diagnosed controller, every entry of the run has
 left (see Fail-bitmap upload). Each
 operation reaches each memory exactly once and in algorithm order, whatever
 pauses the fault FIFO or a diagnosed controller's entry register causes.
+
+Pauses
+~~~~~~
+
+A pause element holds every memory of the group without access for ``D``
+cycles, so that a cell that loses its value some time after it was written
+(a data-retention fault) is read after that time. A pause runs once per
+group, like every element, and may stand anywhere in the microcode, first and
+last included. An operation issues in a cycle in which it is on the operation
+bus and hold is low, and that cycle is its macro access.
+
+- **After an access.** Let the last operation before a pause issue in cycle
+  ``x``. The pause counts cycles ``x`` to ``x + D - 1``. If hold is low in
+  cycle ``x + D``, the first operation after the pause issues in cycle
+  ``x + D + 1``, so the memories see exactly ``D`` cycles without an access.
+- **Pauses in a row** add up. With pauses of ``D1`` to ``Dk`` between two
+  access elements, the first access after them is in cycle
+  ``x + D1 + ... + Dk + 1`` when no hold delays it.
+- **Leading pause.** A pause before the group's first access element counts
+  from the cycle after the group's grant. With the grant in cycle ``G`` (see
+  Requests and grants, and with the scheduler off the cycle in which the
+  controller makes its request), the leading pauses count cycles ``G + 1`` to
+  ``G + D``, where ``D`` is their sum, and the group's first macro access is
+  in cycle ``G + D + 2`` when no hold delays it.
+- **Trailing pause.** A pause after the group's last access element, up to
+  ``last``, keeps the controller in the group for ``D`` more cycles. With the
+  group's last access in cycle ``x``, the controller makes its request for the
+  next group in cycle ``x + D + 1``, and a run whose last group it is ends
+  ``D`` cycles later than without the pause. The group's weight is still
+  released at its last access (see Release), so a trailing pause holds no
+  weight.
+- **Hold.** Hold never stops a pause, because nothing issues. A pause starts
+  only once the operation before it has issued, so hold on that operation
+  delays the whole pause. The first operation after a pause waits for hold
+  like any operation: it is placed on the bus at the end of the first cycle
+  from cycle ``x + D`` on (``G + D + 1`` for a leading pause) in which hold is
+  low, and issues in the next cycle in which hold is low.
+- **Reads in flight.** The reads issued before a pause complete as usual.
+  Their records reach the FIFO, and their fail entries leave, during the
+  pause.
+- **Status.** ``pausing`` reads 1 in cycles ``x + 1`` to ``x + D`` of a pause
+  after an access, in cycles ``G + 2`` to ``G + D + 1`` of a leading pause,
+  through pauses in a row without a gap, and 0 at every other time. The
+  controller stays busy through every pause, and its memories stay under test
+  (``o_mem_ready`` low).
+- **Other cycle counts.** Every cycle count of a run that the specification
+  states grows by the ``D`` of the pauses that lie between its two ends, and
+  by nothing else. The reset microcode has no pause, so the ``10 N + 64``
+  bound of March C- is unchanged.
+- **Resets and writes.** ``i_rst_n`` ends a pause with the rest of the run.
+  ``i_trst_n`` does not affect it. A configuration write while the controller
+  is busy has unspecified effects on that controller only, as for every unit,
+  but a pause that has started still ends within 32,505,856 cycles, the
+  largest ``D``, whatever the written bits become.
+
+In a retention test a cell's gap between its write and its next read is the
+pause plus the cycles of the two elements' address orders. The reset
+microcode reads each cell at most about ``4 N`` cycles after writing it (the
+``w0`` of ``⇑(r1,w0)`` at address 0 and the ``r0`` of ``⇓(r0,w1)`` at the
+same address).
 
 Fault records
 ~~~~~~~~~~~~~
@@ -1995,8 +2104,9 @@ Commands
   BIST is not busy and has ``done`` set. The condition is checked in
   ``timeout + 1`` consecutive cycles, and the run ends with error 4 if it held
   in none of them. A mask of 0 in bits 27:24 ends the wait at once. The
-  longest logic BIST run is far longer than the largest timeout, so a program
-  puts WAITs before the WAIT_DONE of a long run.
+  longest logic BIST run, and a March with pauses longer than about
+  ``2^24`` cycles in all, outlast the largest timeout, so a program puts WAITs
+  before the WAIT_DONE of such a run.
 - An opcode from 5 to 15, a SCAN with ``n`` = 0, a PLAY with ``m`` = 0 and a
   PLAY whose lane field the mode does not allow are unknown commands.
 
@@ -2496,7 +2606,8 @@ Fail entry
      - Memory slot ``j``, so the memory is ``8c + j``
    * - 20:17
      - ``element``
-     - March element of the failing read (0 to 15)
+     - Index in the microcode of the failing read's element (0 to 15),
+       pauses counted
    * - 23:21
      - ``operation``
      - Index of the failing read within its element (0 to 5)
@@ -2818,8 +2929,8 @@ budget. With ``enable`` 0 no start is checked and starts behave as in release
 
 A controller checks one group number a cycle. Let its start command act at
 Update-DR in cycle ``u``, with the controller idle and the start not refused
-for the release 1.1 reasons (see Controller status segment), which are
-checked in cycle ``u`` as before. Then:
+for the reasons listed under Controller status segment, which are checked in
+cycle ``u`` as before. Then:
 
 - In cycles ``u + 1`` to ``u + 8`` the controller checks groups 0 to 7, group
   ``g`` in cycle ``u + 1 + g``. Groups without an enabled collar weigh 0.
@@ -2855,9 +2966,10 @@ one for its run. Each requester has at most one request or grant at a time.
 - A controller makes its first request two cycles after its start is
   accepted (cycle ``u + 10`` with ``enable`` 1, ``u + 2`` with ``enable`` 0),
   and the request for each later group in the cycle after the last macro
-  access of the group before. Let ``G`` be the cycle of the grant. The group's
-  first macro access is in cycle ``G + 2``, or later if the fault FIFO pauses
-  the controller.
+  access of the group before, or after its trailing pauses (see Pauses). Let
+  ``G`` be the cycle of the grant. The group's first macro access is in cycle
+  ``G + 2``, plus the ``D`` of its leading pauses, or later if the fault FIFO
+  pauses the controller.
 - The logic BIST requests after an accepted start, in cycle ``u + 10`` with
   ``enable`` 1 and in cycle ``u + 1`` with ``enable`` 0, ``u`` being the
   cycle of its start. With ``enable`` 1, a controller started by the same
@@ -2890,7 +3002,8 @@ Release
 
 A controller releases the weight of a group when the group's last macro
 access is issued. For a last access in cycle ``x``, the ``running`` bit and
-``total`` drop in cycle ``x + 2``. The logic BIST releases the weight of a run
+``total`` drop in cycle ``x + 2``. A group keeps its weight through the pauses
+between its access elements, and releases it before its trailing pauses. The logic BIST releases the weight of a run
 when the run ends, and the ``running`` bit and ``total`` drop in the cycle in
 which its ``busy`` falls, whether the run completed or ended with overrun. A
 grant in the cycle before the drop still sees the higher total. Each grant is
@@ -3055,7 +3168,7 @@ gives this map to software.
      - ``BIST_STATUS[c]``
      - RO
      - 0 ``busy``, 1 ``done``, 9:2 ``fail``, 10 ``refused``,
-       11 ``analysis_busy``
+       11 ``analysis_busy``, 12 ``pausing``
    * - ``0x040``
      - ``NODE_STATUS``
      - RO
@@ -3147,6 +3260,8 @@ Contention
      - Refused. The SIB stays closed and reads back closed.
    * - March start while the chain SIB is open or the loader owns the chain
      - Refused, ``refused`` set.
+   * - March start with no access element from 0 to ``last``
+     - Refused, ``refused`` set. The scheduler sees no request.
    * - Apply or Program during a March, or with the chain SIB open
      - Refused (Program error 5; Apply does nothing and sets no bit).
    * - Program requested during Apply or the load
