@@ -87,7 +87,7 @@ synth: build/synth/report.txt build/synth/margin/report.txt
 
 # MUTANTS
 mutants:
-	python3 scripts/mutants_run.py -j $(JOBS)
+	python3 scripts/mutants_run.py -j $(JOBS) $(if $(ROWS),--row $(ROWS) --record)
 
 mutants-draw:
 	@test -n "$(UNIT)" -a -n "$(COUNT)" || \

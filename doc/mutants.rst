@@ -9,6 +9,10 @@ watchdog kills the mutant. A build error or a wall-clock time-out is an error,
 not a kill. A mutant's run stops at its first failing entry, and a mutant that
 survives runs every entry of its test.
 
+``make mutants`` runs every row and leaves this table as it is. Chosen rows
+are run with ``make mutants ROWS=M055,M058``, which writes only their result
+cells and stops on an id that is not in the table.
+
 A row whose catching test is ``proof`` has no test that could tell it from
 the design. It is closed by a proof that the copy is equivalent to the RTL,
 run by ``scripts/mutant_proof.sh``. At most two rows are waived, each with its

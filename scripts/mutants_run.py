@@ -19,9 +19,8 @@ ROW_PREFIX = '   "M'
 
 
 class Mutant:
-    def __init__(self, fields, line_index):
+    def __init__(self, fields):
         self.id, self.unit, self.location, self.old, self.new, self.test, self.result = fields
-        self.line_index = line_index
         self.outcome = ""
         self.detail = ""
 
@@ -36,7 +35,7 @@ def read_table():
             fields = next(csv.reader(io.StringIO(line.strip()), skipinitialspace=True))
             if len(fields) != 7:
                 sys.exit(f"mutants: cannot read row {index + 1} of doc/mutants.rst")
-            mutants.append(Mutant(fields, index))
+            mutants.append(Mutant(fields))
     return lines, mutants
 
 
@@ -48,6 +47,27 @@ def read_units():
         words = line.split("#", 1)[0].split()
         units += words[:1]
     return units
+
+
+def quote(value):
+    return '"' + value.replace('"', '""') + '"'
+
+
+def record(mutants):
+    """Rewrites only the result cell of each row, so the rest of the table stays as it was."""
+    lines = open(TABLE).read().split("\n")
+    rows = {mutant.id: mutant for mutant in mutants}
+    for index, line in enumerate(lines):
+        if not line.startswith(ROW_PREFIX):
+            continue
+        mutant = rows.get(next(csv.reader(io.StringIO(line.strip())))[0])
+        if mutant is None or mutant.result.startswith("waived"):
+            continue
+        cell = ", " + quote(mutant.result)
+        if not line.endswith(cell):
+            sys.exit(f"mutants: cannot find the result cell of {mutant.id} in doc/mutants.rst")
+        lines[index] = line[:-len(cell)] + ", " + quote(mutant.outcome)
+    open(TABLE, "w").write("\n".join(lines))
 
 
 def run_tests(rtl, out, tests, jobs=1, stop_after_fail=False):
@@ -137,26 +157,34 @@ def main():
     parser = argparse.ArgumentParser(description="Runs the mutants of doc/mutants.rst.")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--unit", action="append", default=[],
+    choice = parser.add_mutually_exclusive_group()
+    choice.add_argument("--unit", action="append", default=[],
                         help="run this unit's rows (default: the units of dv/mutants/units.list)")
+    choice.add_argument("--row", action="append", default=[],
+                        help="run these rows only, given by id and separated by commas (M055,M058)")
     parser.add_argument("--record", action="store_true",
                         help="write the outcomes into the Result column of doc/mutants.rst")
     args = parser.parse_args()
     out = os.path.abspath(args.out)
     os.makedirs(out, exist_ok=True)
 
-    units = args.unit or read_units()
-    lines, mutants = read_table()
-    selected = [mutant for mutant in mutants if mutant.unit in units]
+    _, mutants = read_table()
+    ids = list(dict.fromkeys(word for text in args.row for word in text.split(",") if word))
+    unknown = [name for name in ids if name not in {mutant.id for mutant in mutants}]
+    if unknown:
+        sys.exit(f"mutants: doc/mutants.rst has no row {', '.join(unknown)}")
+    if args.row and not ids:
+        sys.exit("mutants: --row names no row")
+    units = [] if ids else args.unit or read_units()
+    selected = [mutant for mutant in mutants if mutant.id in ids or mutant.unit in units]
     for unit in units:
         if not any(mutant.unit == unit for mutant in mutants):
             print(f"error     unit {unit} is listed but has no rows in doc/mutants.rst")
-            selected.append(Mutant(["-", unit, "-", "", "", "", ""], None))
+            selected.append(Mutant(["-", unit, "-", "", "", "", ""]))
             selected[-1].outcome = "error"
     runnable = [mutant for mutant in selected if not mutant.outcome]
-    if not units:
-        print("mutants: no unit is listed in dv/mutants/units.list, so no mutant ran")
-        return 0
+    if not selected:
+        sys.exit("mutants: no unit is listed in dv/mutants/units.list, so no mutant ran")
 
     # Every catching test must pass on the clean RTL first, or its kills mean nothing.
     baseline = {}
@@ -180,14 +208,7 @@ def main():
                   f"{mutant.test}{detail}", flush=True)
 
     if args.record:
-        for mutant in runnable:
-            if mutant.line_index is not None and not mutant.result.startswith("waived"):
-                row = io.StringIO()
-                fields = [mutant.id, mutant.unit, mutant.location, mutant.old, mutant.new,
-                          mutant.test, mutant.outcome]
-                csv.writer(row, quoting=csv.QUOTE_ALL, lineterminator="").writerow(fields)
-                lines[mutant.line_index] = "   " + row.getvalue().replace('","', '", "')
-        open(TABLE, "w").write("\n".join(lines))
+        record(runnable)
 
     killed = sum(mutant.outcome == "killed" for mutant in selected)
     proved = sum(mutant.outcome == "equivalent" for mutant in selected)
