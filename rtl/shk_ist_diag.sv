@@ -205,12 +205,16 @@ module shk_ist_diag
 
   // PORT
   logic [AXI_ADDR_W-1:0] entry_addr;
+  logic [AXI_DATA_W-1:0] beat_data;
 
   assign entry_addr = {i_base + BASE_W'(i_written), ENTRY_OFFSET_W'(0)};
 
   assign o_axi_awaddr = owner_diag ? entry_addr : i_result_awaddr;
   assign o_axi_awlen = owner_diag ? 8'(ENTRY_BEATS - 1) : i_result_awlen;
-  assign o_axi_wdata = owner_diag ? i_entry[beat_r] : i_result_wdata;
+  assign beat_data = owner_diag ? i_entry[beat_r] : i_result_wdata;
+
+  // The write FIFO's storage has no reset, so the data is gated by the valid.
+  assign o_axi_wdata = o_axi_wvalid ? beat_data : '0;
   assign o_axi_wlast = owner_diag ? (32'(beat_r) == ENTRY_BEATS - 1) : i_result_wlast;
 
   // COUNTS
@@ -248,6 +252,9 @@ module shk_ist_diag
 
   a_w_held : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable({o_axi_wdata, o_axi_wlast}));
+
+  a_idle_wdata_zero : assert property (@(posedge clk) disable iff (!i_rst_n)
+    !o_axi_wvalid |-> o_axi_wdata == '0);
 
   a_wlast_on_last_beat : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_axi_wvalid |-> o_axi_wlast == (port_beats_r == o_axi_awlen));

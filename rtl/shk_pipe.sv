@@ -199,7 +199,9 @@ module shk_pipe
     out_r.data <= returned.data;
   end
 
-  assign o_tbus = out_r;
+  // The data flops have no reset, so the pins show 0 whenever the valid is low.
+  assign o_tbus.valid = out_r.valid;
+  assign o_tbus.data = out_r.valid ? out_r.data : '0;
 
   // RETURN REGISTER OF PIN PAIR 1
   if (BUS_SEGMENTS == 2) begin : g_segment1_out
@@ -217,7 +219,11 @@ module shk_pipe
       out1_r.data <= i_node_bus[NUM_NODES-1].data;
     end
 
-    assign o_tbus1 = parallel ? out1_r : '0;
+    bus_word_t returned1;
+
+    assign returned1.valid = out1_r.valid;
+    assign returned1.data = out1_r.valid ? out1_r.data : '0;
+    assign o_tbus1 = parallel ? returned1 : '0;
   end else begin : g_single_out
     assign o_tbus1 = '0;
   end
@@ -283,6 +289,9 @@ module shk_pipe
 
   a_return0 : assert property (@(posedge clk) disable iff (!i_rst_n)
     $past(i_rst_n) |-> o_tbus.valid == $past(returned.valid));
+
+  a_idle_data_zero : assert property (@(posedge clk) disable iff (!i_rst_n)
+    (o_tbus.valid || o_tbus.data == '0) && (o_tbus1.valid || o_tbus1.data == '0));
 
   if (BUS_SEGMENTS == 2) begin : g_route_checks
     bus_word_t source1;

@@ -231,32 +231,37 @@ module shk_tap
 
   // TDO
   // The mux reads the shift registers directly, so a shifted bit reaches the latch on the
-  // same clock edge that shifts it. The latches open only while the TCK pin is low.
+  // same clock edge that shifts it. The latches open while the TCK pin is low, and also in
+  // reset, so that both pins are 0 even when TCK is held high from power-up.
+  logic tdo_bit;
   logic tdo_d;
   logic tdo_en_d;
+  logic latch_open;
 
   always_comb begin
     if (state_r == SHIFT_IR) begin
-      tdo_d = ir_shift_r[0];
+      tdo_bit = ir_shift_r[0];
     end else if (select_setup) begin
-      tdo_d = i_scan_tdo;
+      tdo_bit = i_scan_tdo;
     end else if (select_auth) begin
-      tdo_d = i_auth_tdo;
+      tdo_bit = i_auth_tdo;
     end else begin
-      tdo_d = dr_shift_r[0];
+      tdo_bit = dr_shift_r[0];
     end
   end
 
   assign tdo_en_d = (state_r == SHIFT_DR) | (state_r == SHIFT_IR);
+  assign tdo_d = tdo_en_d & tdo_bit;
+  assign latch_open = ~i_tck | ~i_rst_n;
 
   shk_latch u_latch_tdo (
-    .i_en(~i_tck),
+    .i_en(latch_open),
     .i_d(tdo_d),
     .o_q(o_tdo)
   );
 
   shk_latch u_latch_tdo_en (
-    .i_en(~i_tck),
+    .i_en(latch_open),
     .i_d(tdo_en_d),
     .o_q(o_tdo_en)
   );
@@ -280,6 +285,9 @@ module shk_tap
 
   a_reset_state_drops_owner : assert property (@(posedge clk) disable iff (!i_rst_n)
     in_reset_state |=> !o_owner && !o_pinbus_en);
+
+  a_tdo_quiet : assert property (@(posedge clk) disable iff (!i_rst_n)
+    !o_tdo_en |-> !o_tdo);
 
   a_auth_strobe_onehot : assert property (@(posedge clk) disable iff (!i_rst_n)
     $onehot0({o_auth_scan.capture, o_auth_scan.shift, o_auth_scan.update}));
