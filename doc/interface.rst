@@ -503,19 +503,177 @@ set.
 Resets
 ------
 
-``i_rst_n`` resets every unit, the TAP included. While it is low:
-
-- ``o_apb_pready`` is low, the AXI manager issues nothing and holds its ready
-  outputs low, and test-bus words are ignored.
-- Every core output is low, every macro enable is low and ``o_mem_ready`` is
-  low for all memories, from the first rising edge that samples the reset.
-- ``o_otp_req`` and ``o_auth_nonce_req`` are low.
+``i_rst_n`` resets every unit, the TAP included. We count cycles from its
+release: cycle 0 is the first cycle in which ``i_rst_n`` is high, so the
+rising edge at the end of cycle 0 is the first that samples it high. Every
+register still holds its reset value in cycle 0.
 
 When ``i_rst_n`` rises, every SIB is closed, every configuration field holds
 its reset value, the pin-bus enable is 0, every shadow register is 0, and the
 fuse load starts on its own. Memories are held (``o_mem_ready`` low) until the
 load ends. A logic BIST run ends, and the test-access lock takes its state
 from ``i_auth_enable``.
+
+Outputs in and after reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The column "In reset" holds from the first rising edge that samples
+``i_rst_n`` low until ``i_rst_n`` rises. Entries marked "any cycle" are gated
+by ``i_rst_n`` itself, so they hold in every cycle in which it is low,
+including the one before the first edge. The column "From cycle 0" holds from
+cycle 0 until the event it names. "The reset configuration" means that the
+controller's configuration segment still holds its reset value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - In reset
+     - From cycle 0
+   * - ``o_tdo_en``
+     - 0
+     - 0 until the TAP next enters Shift-IR or Shift-DR
+   * - ``o_tdo``
+     - 0
+     - 0 in every cycle in which ``o_tdo_en`` is 0
+   * - ``o_tbus_valid``
+     - 0
+     - 0 until a word taken after the release returns. No word is taken
+       before the TAP sets the pin-bus enable or a sequencer PLAY runs.
+   * - ``o_tbus_data``
+     - 0
+     - 0 in every cycle in which ``o_tbus_valid`` is 0
+   * - ``o_tbus1_valid``, ``o_tbus1_data``
+     - 0
+     - 0 in serial mode, which holds until the bus segment slot sets
+       ``parallel``. In parallel mode they follow pin pair 1's return
+       register, and the data is 0 in every cycle in which the valid is 0.
+   * - ``o_core_scan_in``, ``o_core_scan_en``, ``o_core_shift_en``,
+       ``o_core_capture_req`` (every core)
+     - 0
+     - 0 until an enabled node takes a START word or a logic BIST run
+       starts
+   * - ``o_mem_ready``
+     - 0
+     - 0 until the power-on load ends (see Power-on load)
+   * - ``o_mem_ce``
+     - 0
+     - 0 while ``o_mem_ready`` is 0 and no March run is under way.
+       ``i_sys_ce`` while ``o_mem_ready`` is 1.
+   * - ``o_mem_we``
+     - 0
+     - 0 in cycle 0. From cycle 1 until ``o_mem_ready`` rises, the write bit
+       of the first operation of element 0 in the controller's microcode,
+       which is 1 in the reset configuration (the ``w0`` of March C-).
+       ``i_sys_we`` while ``o_mem_ready`` is 1.
+   * - ``o_mem_addr``, ``o_mem_wdata``
+     - 0
+     - 0 in the reset configuration until ``o_mem_ready`` rises, then
+       ``i_sys_addr`` and ``i_sys_wdata`` while ``o_mem_ready`` is 1
+   * - ``o_mem_row_en``, ``o_mem_row``, ``o_mem_io_en``, ``o_mem_io``
+     - 0
+     - 0 until the load shifts the repair chain. They change only while the
+       load shifts it, and when ``o_mem_ready`` rises they hold the memory's
+       newest good record, or 0 without one.
+   * - ``o_otp_req``
+     - 0
+     - 0 through cycle 25. The load raises its first read in cycle 26.
+   * - ``o_otp_addr``
+     - 0
+     - 0 until the load raises its second read, then the address of the
+       last request raised
+   * - ``o_otp_we``, ``o_otp_wdata``
+     - 0
+     - 0 through the load, which only reads
+   * - ``o_auth_nonce_req``
+     - 0
+     - 0 until a challenge is requested through the TAP's AUTH instruction
+   * - ``o_axi_arvalid``, ``o_axi_awvalid``, ``o_axi_wvalid``
+     - 0, any cycle
+     - 0 until a sequencer run or the diagnosis writer issues a burst
+   * - ``o_axi_rready``, ``o_axi_bready``
+     - 0, any cycle
+     - 1. ``o_axi_bready`` is always 1 outside reset, and ``o_axi_rready``
+       falls only while a run waits for room in its FIFO.
+   * - ``o_axi_araddr``, ``o_axi_arlen``, ``o_axi_awaddr``,
+       ``o_axi_awlen``, ``o_axi_wlast``
+     - 0
+     - 0 until a sequencer run starts or the diagnosis writer requests its
+       first burst
+   * - ``o_axi_arid``, ``o_axi_awid``, ``o_axi_arprot``, ``o_axi_awprot``,
+       ``o_axi_arsize``, ``o_axi_awsize``, ``o_axi_arburst``,
+       ``o_axi_awburst``, ``o_axi_arcache``, ``o_axi_awcache``,
+       ``o_axi_wstrb``
+     - Constant: ID 0, ``prot`` 0, ``size`` 2, ``burst`` 1 (INCR),
+       ``cache`` ``4'b0010``, ``o_axi_wstrb`` ``4'b1111``
+     - Constant, as in reset
+   * - ``o_axi_wdata``
+     - 0
+     - 0 in every cycle in which ``o_axi_wvalid`` is 0
+   * - ``o_apb_pready``
+     - 0, any cycle
+     - 1, in every cycle outside reset
+   * - ``o_apb_pslverr``
+     - 0, any cycle
+     - 1 exactly in an access phase (``i_apb_psel`` and ``i_apb_penable``
+       high) to an unmapped or unaligned address
+   * - ``o_apb_prdata``
+     - The register at ``i_apb_paddr`` as it reads after reset, whatever
+       ``i_apb_psel`` and ``i_apb_penable`` are, and 0 at an unmapped or
+       unaligned address. ``BUILD.latency`` and ``BUILD.latency1`` take
+       their values at the second edge that samples ``i_rst_n`` low.
+     - The current value of the register at ``i_apb_paddr``, by the same
+       rule
+   * - ``o_irq``
+     - 0
+     - 0 until software sets a bit of ``IRQ_ENABLE``
+
+``o_tdo`` and ``o_tdo_en`` pass through the TDO latches (see Timing under
+TAP). The latches are transparent while the TCK pin is low and also while
+``i_rst_n`` is low, so both outputs are 0 in reset whatever TCK does. From
+cycle 0 they take the values in the table while TCK is low and keep their last
+value while it is high, so with TCK held high through the release they stay 0
+until TCK next falls. The synchronized TAP reset is also low
+while ``i_rst_n`` is low, and with ``i_trst_n`` high it rises at the end of
+cycle 1. The TAP therefore
+stays in Test-Logic-Reset through cycle 1 at least. A rising edge of the TCK
+pin before the end of cycle 0 is lost, and the first edge that the TAP can
+take is one at which the pin rises in cycle 1 or later.
+
+Other builds change only the following rows. With ``IST_EN`` = 0 every AXI
+output is 0 at all times, the constants and both ready outputs included. With
+``AUTH_EN`` = 0 ``o_auth_nonce_req`` is always 0. With ``BUS_SEGMENTS`` = 1
+``o_tbus1_valid`` and ``o_tbus1_data`` are always 0.
+
+Transfers in reset
+~~~~~~~~~~~~~~~~~~
+
+No port takes a transfer while the logic behind it is in reset:
+
+- **APB.** ``o_apb_pready`` is 0 in every cycle in which ``i_rst_n`` is 0, so
+  no access completes and a write has no effect. An access phase that is
+  still held when ``i_rst_n`` rises completes in cycle 0.
+- **AXI.** No valid output is high and neither ready output is high, so no
+  handshake completes on any channel. Both ready outputs are 1 from cycle 0,
+  so the subordinate must be reset with the block and must not return a read
+  beat or a write response of a burst issued before the reset.
+- **Test-bus pins.** The pin-bus enable is 0 in reset and stays 0 after it
+  until the TAP sets it, so words on ``i_tbus_data``, ``i_tbus_valid`` and on
+  pin pair 1 are ignored. The input registers take the sequencer's lanes,
+  which carry no valid word until a PLAY.
+- **Cores.** Every core output is 0, so no core shifts or captures, and
+  ``i_core_capture_ack`` and ``i_core_scan_out`` are ignored.
+- **Memories.** ``o_mem_ready`` and ``o_mem_ce`` are 0, so no access reaches
+  a macro and ``i_sys_ce``, ``i_sys_we``, ``i_sys_addr``, ``i_sys_wdata`` and
+  ``i_mem_rdata`` are ignored.
+- **OTP.** ``o_otp_req`` is 0, so no request is made. Read data of a request
+  taken before the reset may still arrive on ``i_otp_rvalid`` in reset or in
+  the load's first cycles, and it is ignored.
+- **Nonce.** ``o_auth_nonce_req`` is 0, so ``i_auth_nonce_valid`` is ignored
+  and no nonce is taken.
+
+TAP reset
+~~~~~~~~~
 
 ``i_trst_n`` alone resets the TAP controller to Test-Logic-Reset, its
 instruction register to IDCODE and the pin-bus enable to 0. Because the TAP
@@ -526,10 +684,44 @@ its closing restarts the fuse load (see Locks). This is a change from release
 1.0, where the shadow registers were left as the interrupted scan had shifted
 them. ``i_trst_n`` is synchronized in ``clk`` by two flops, so the
 TAP leaves reset two to three cycles after ``i_trst_n`` rises. TCK edges are
-ignored while the synchronized TAP reset is low, and until ``i_rst_n`` has
-been sampled high.
+ignored while the synchronized TAP reset is low.
 
 Entering Test-Logic-Reset by TMS has the same effect as ``i_trst_n``.
+
+The outputs that the TAP drives, directly or through the pin-bus enable,
+behave as follows. Every output not named here is unaffected by ``i_trst_n``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - While the synchronized ``i_trst_n`` is low
+     - After it rises
+   * - ``o_tdo_en``
+     - 0 from the cycle after it falls
+     - 0 until the TAP next enters Shift-IR or Shift-DR
+   * - ``o_tdo``
+     - 0, since ``o_tdo_en`` is 0
+     - 0 in every cycle in which ``o_tdo_en`` is 0
+   * - ``o_tbus_valid``, ``o_tbus_data``, ``o_tbus1_valid``,
+       ``o_tbus1_data``
+     - The pin-bus enable clears at the end of the first cycle in which the
+       synchronized ``i_trst_n`` is low. Pin words sampled up to that edge
+       are taken and return as usual, each after the bus latency. From the
+       next edge the input registers take the sequencer's lanes, so the
+       return pins carry only the sequencer's words and fail-bitmap words,
+       or valid 0.
+     - As while it is low, until the TAP sets the pin-bus enable again
+   * - ``o_mem_ready``, ``o_mem_row_en``, ``o_mem_row``, ``o_mem_io_en``,
+       ``o_mem_io``, ``o_otp_req``, ``o_otp_addr``
+     - Unaffected, unless the repair-chain SIB was open. Its closing then
+       restarts the fuse load in the next cycle, and these outputs behave as
+       from cycle 0 of the power-on load.
+     - As while it is low
+
+``o_tdo_en`` and ``o_tdo`` take these values while the TCK pin is low, by
+the latch rule above. ``i_trst_n`` does not open the latches as ``i_rst_n``
+does.
 
 TAP
 ---
@@ -548,8 +740,9 @@ Timing
   this at every allowed rate.
 - The register that shifts on a rising TCK edge takes its new value two to
   three ``clk`` cycles (31 to 47 ns) after that edge. TDO and its enable pass
-  through latches that are transparent while the TCK pin is low, so ``o_tdo``
-  and ``o_tdo_en`` change only while TCK is low. The next bit is on ``o_tdo``
+  through latches that are transparent while the TCK pin is low, so outside
+  reset ``o_tdo`` and ``o_tdo_en`` change only while TCK is low. The latches
+  are also transparent while ``i_rst_n`` is low (see Resets). The next bit is on ``o_tdo``
   at the later of the falling TCK edge and three ``clk`` cycles after the
   rising edge, plus the latch delay. At the fastest TCK this leaves about one
   ``clk`` period before the next rising edge.
@@ -1572,9 +1765,10 @@ and a PLAY with a lane field other than lane 0 is an unknown command.
 Resets
 ~~~~~~
 
-``i_rst_n`` sets serial mode and clears segment 1's geometry, both input
-registers and both return registers, so pin pair 1's outputs are 0 in the
-first cycle after reset. ``i_trst_n`` and Test-Logic-Reset clear the pin-bus
+``i_rst_n`` sets serial mode and clears segment 1's geometry and the valid
+bits of both input registers and both return registers, so pin pair 1's
+outputs are 0 in the first cycle after reset. Each return register drives 0
+on its data pins while its valid bit is 0. ``i_trst_n`` and Test-Logic-Reset clear the pin-bus
 enable, so both input registers take the sequencer's lanes, and leave the mode
 and segment 1's geometry as they are.
 
@@ -1985,6 +2179,99 @@ than one refusal applies, the lowest of codes 1, 4 and 5 is reported. An Apply
 request while Apply runs, or a Program request while Program runs, is ignored
 and ends nothing. Apply and Program requested in one cycle run the Apply, and
 the Program is refused with error 5.
+
+Program time
+~~~~~~~~~~~~
+
+Program blocks every memory until it ends, so we bound its duration. Let the
+request act in cycle ``u``, which is the Update-DR cycle of the loader status
+segment or the cycle after the access phase of the ``FUSE_CMD`` write.
+``program_busy`` is 1 from cycle ``u + 1``. The Program ends in cycle
+``u + T``, the first cycle with ``program_busy`` 0 and ``program_done`` 1, and
+``IRQ_STATUS.fuse_done`` reads 1 from cycle ``u + T + 1``. A Program that
+writes takes these steps:
+
+- It reads the fuse from bit ``F`` to bit 1,023, one bit a cycle.
+- The chain turns once to size the new records.
+- Each word of skip records is gathered in 32 cycles, then programmed and read
+  back.
+- The chain turns again and pauses for every program and read-back of the new
+  records and their start bits.
+- The bit at the old list end is programmed and read back.
+
+While every read returns within ``Lr`` cycles, ``i_otp_ready`` is low for at
+most ``W`` cycles after each program and it is high in every cycle in which a
+request waits,
+
+``T <= (1024 - F) + 2 (L + 14 r + 25) + k (32 + c) + (w + r + g) c + 2 Lr + 7``,
+with ``c = 8 + Lr + W``.
+
+.. list-table:: Terms of the Program time
+   :header-rows: 1
+
+   * - Term
+     - Meaning
+   * - ``F``
+     - ``fuse_used`` at the request, the old end of the list.
+   * - ``L``
+     - Chain length in bits, the sum of the shadow bits of the memory table
+       (832 on the default table, 460 on the small one).
+   * - ``r``
+     - New records, one for each ``unfused`` bit that is set.
+   * - ``s``
+     - Skip records. With ``b`` the last set fuse bit at or above ``F``,
+       ``s = floor((b - F) / 6) + 1``, and 0 when there is no such bit.
+   * - ``k``
+     - Words of skip records, ``floor((F + 6 s - 1) / 32) - floor(F / 32) + 1``,
+       and 0 when ``s`` is 0.
+   * - ``g``
+     - 1 when ``s`` is above 0, else 0.
+   * - ``w``
+     - Words touched by the new records, summed over the records. The first
+       starts at bit ``F + 6 s`` and each of the others follows the one
+       before, in increasing memory index. A record of ``n`` bits from bit
+       ``p`` touches ``floor((p + n - 1) / 32) - floor(p / 32) + 1`` words, so
+       a word shared by two records counts twice.
+   * - ``Lr``
+     - OTP read latency, the most cycles from the cycle in which a read is
+       taken to its ``i_otp_rvalid`` cycle (at most 8, see OTP timing).
+   * - ``W``
+     - Ready-low time, the cycles in which ``i_otp_ready`` is low after the
+       cycle in which a program is taken, before it is high again.
+   * - ``c``
+     - Cycles of one OTP program and its read-back.
+
+The term ``(w + r + g) c`` counts a program for every word of every record, one
+for each record's start bit and one for the bit at the old list end. Without
+skip records that bit is the first record's start bit, which ``g`` takes into
+account. An OTP that keeps ``i_otp_ready`` high after a program has ``W`` = 0.
+The block then takes the program as done in the cycle after it was taken, and
+the bound holds with ``c = 8 + Lr``. Each cycle in which a request waits with
+``i_otp_ready`` low at any other time can add one cycle to ``T``, and a read that
+returns sooner never adds any. A Program that is refused or ends with an error
+ends sooner, and one with no ``unfused`` bit set ends in cycle ``u + 1``.
+
+The bound is close. When every read takes exactly ``Lr`` cycles and
+``i_otp_ready`` is low for exactly ``W`` cycles after each program and high at
+every other time, ``T`` is the bound less ``min(Lr + 1, 31 - F % 32)`` (less
+``Lr + 1`` when ``F`` is 992 or more), and less ``c - 1`` for each word of ``k``
+or ``w`` that holds no 1 to program. A record's start bit and bit ``F`` do not
+count here, because they are programmed on their own. The Program skips the
+program and read-back of such a word.
+
+The bound is largest for an empty list with bits left above it by an
+interrupted Program, because a word of skip records costs ``32 + c`` cycles
+while a record bit costs nothing beyond the turns of the chain. On the default
+table the worst case is ``F`` = 0 with a set bit between bits 582 and 587, so
+that 98 skip records cover bits 0 to 587 (words 0 to 18). A record for every
+memory follows in bits 588 to 1,019, each with no spare enabled (18 bits, a
+shadow register cleared through the chain after Apply). With ``r`` = 24,
+``k`` = 19, ``w`` = 36 and ``g`` = 1 the bound is ``4041 + 80 c``. At ``Lr`` = 8
+this is 5,641 cycles with ``W`` = 4 and 5,321 cycles with ``W`` = 0, or 88 us
+and 83 us at 64 MHz. Word 22 holds only the start bit and three 0 index bits of
+the record of memory 8, so this Program takes 5,613 and 5,297 cycles. When
+every record has a spare enabled, as Apply leaves them, the bound is at most
+5,533 cycles with ``W`` = 4 and 5,209 cycles with ``W`` = 0.
 
 OTP timing
 ~~~~~~~~~~
