@@ -15,6 +15,7 @@ shk_node.sv
 shk_mbc_arb.sv
 shk_mbc_tag.sv
 shk_mbc_encode.sv
+shk_mbc_pause.sv
 shk_mbc.sv
 shk_col.sv
 shk_bira_fifo.sv

@@ -42,6 +42,7 @@ module shk_mbc
   output logic o_done,
   output logic [MEMS_PER_CTRL-1:0] o_fail,
   output logic o_refused,
+  output logic o_pausing,
 
   // fail-bitmap upload
   input  logic [MEMS_PER_CTRL-1:0] i_col_latency2,
@@ -94,6 +95,7 @@ module shk_mbc
   localparam int unsigned GROUPS = 1 << GROUP_W;
   localparam int unsigned OP_INDEX_W = $clog2(OPS_PER_ELEMENT);
   localparam logic [OP_INDEX_W-1:0] OP_INDEX_MAX = OP_INDEX_W'(OPS_PER_ELEMENT - 1);
+  localparam logic [NUM_ELEMENTS-1:0] ELEMENTS_ALL = '1;
 
   // Records can still arrive a few cycles after the last access (read latency 2,
   // then the latency-2 collar's record register), so the run ends only after
@@ -112,6 +114,7 @@ module shk_mbc
   } ctrl_cfg_t;
 
   typedef struct packed {
+    logic pausing;
     logic refused;
     logic [GROUP_W-1:0] group;
     logic [MEMS_PER_CTRL-1:0] fail;
@@ -174,6 +177,7 @@ module shk_mbc
   // NEXT-STATE SIGNALS
   logic advance;
   logic stepping;  // sequence state takes its step
+  logic step_free;  // it steps whatever hold is
   state_e step_state;
   logic [GROUP_W-1:0] step_group;
   logic step_group_valid;
@@ -198,6 +202,24 @@ module shk_mbc
   logic [INDEX_W-1:0] index_step;
   logic [INDEX_W-1:0] address;
   logic quiet;
+  logic op_load;
+
+  // PAUSES AND ACCESS ELEMENTS
+  element_t [NUM_ELEMENTS-1:0] elements;
+  // verilator lint_off UNUSEDSIGNAL
+  pause_element_t pause;  // only mantissa and exponent are read
+  // verilator lint_on UNUSEDSIGNAL
+  logic pause_element;  // the sequence stands on a pause element
+  logic pause_count;  // the pause counts this cycle
+  logic pause_end;
+  logic [INDEX_W-1:0] pause_index;
+  logic lead_pause;  // the microcode begins with a pause
+  logic count_down;
+  logic [NUM_ELEMENTS-1:0] up_to_last;
+  logic [NUM_ELEMENTS-1:0] access_in_run;
+  logic [NUM_ELEMENTS-1:0] access_from;  // an access element from e to last
+  logic access_any;
+  logic access_ahead;  // an access element from the current one to last
 
   // START CHECK AND GRANT
   logic start_taken;  // a start acts on the idle controller
@@ -207,6 +229,7 @@ module shk_mbc
   logic check_over_r;  // a group checked so far weighs too much
   logic check_last;
   logic check_over;
+  logic start_blocked;
   logic grant_r;  // granted while hold kept the controller in setup
   logic granted;
   logic release_r;
@@ -235,6 +258,7 @@ module shk_mbc
   // STATUS SEGMENT
   // The start check counts as busy, as on the ports.
   assign status = '{
+    pausing: o_pausing,
     refused: refused_r,
     group: group_r,
     fail: fail_r,
@@ -334,13 +358,53 @@ module shk_mbc
       element.op5, element.op4, element.op3, element.op2, element.op1, element.op0
     };
     op_code = element_ops[2*op_index_r+:2];
+    pause = pause_element_t'(cfg.microcode[element_r]);
+    pause_element = (state_r == ST_RUN) && (element.count == '0);
+    count_down = element.down && (element.count != '0);
 
     // The reserved counts run as one operation (0) and six operations (7).
     op_last = (op_index_r == OP_INDEX_MAX) || ((OP_INDEX_W'(1) + op_index_r) >= element.count);
     index_last = element.down ? (index_r == '0) : (index_r == index_mask);
     element_last = (element_r == cfg.last);
-    index_step = element.down ? (index_r - 1'b1) : (index_r + 1'b1);
+    index_step = count_down ? (index_r - 1'b1) : (index_r + 1'b1);
   end
+
+  // ACCESS ELEMENTS
+  // A start whose microcode has no access element up to last is refused, and a group's last
+  // access is the one before the pauses that remain up to last.
+  assign elements = cfg.microcode;
+
+  assign up_to_last = ELEMENTS_ALL >> (ELEMENT_INDEX_W'(NUM_ELEMENTS - 1) - cfg.last);
+
+  for (genvar e = 0; e < NUM_ELEMENTS; e++) begin : g_access
+    assign access_in_run[e] = (elements[e].count != '0) && up_to_last[e];
+  end
+
+  assign access_from = access_in_run | {1'b0, access_from[NUM_ELEMENTS-1:1]};
+  assign access_any = access_from[0];
+  assign access_ahead = access_from[element_r];
+
+  assign lead_pause = (elements[0].count == '0);
+
+  // PAUSE
+  // Hold never stops a pause. Only its first cycle waits for the operation before it to issue.
+  assign pause_count = pause_element && (advance || !op_valid_r);
+
+  shk_mbc_pause #(
+    .LOW_W(INDEX_W)
+  ) u_pause (
+    .clk(clk),
+    .i_rst_n(i_rst_n),
+    .i_on_pause(pause_element),
+    .i_count(pause_count),
+    .i_mantissa(pause.mantissa),
+    .i_exponent(pause.exponent),
+    .i_low(index_r),
+    .i_low_up(index_step),
+    .o_low_next(pause_index),
+    .o_end(pause_end),
+    .o_pausing(o_pausing)
+  );
 
   // ADDRESS MAPPING
   always_comb begin
@@ -390,9 +454,11 @@ module shk_mbc
       end
 
       ST_RUN: begin
-        if (!op_last) begin
+        if (pause_element && !pause_end) begin
+          step_index = pause_index;
+        end else if (!pause_element && !op_last) begin
           step_op_index = op_index_r + 1'b1;
-        end else if (!index_last) begin
+        end else if (!pause_element && !index_last) begin
           step_op_index = '0;
           step_index = index_step;
         end else if (!element_last) begin
@@ -416,7 +482,12 @@ module shk_mbc
     endcase
   end
 
-  assign stepping = advance || !(state_r inside {ST_SELECT, ST_SETUP, ST_RUN});
+  // Selection with no operation on the bus, a leading pause and a counting pause step under
+  // hold, because nothing waits to issue. Hold is late, so it enters last.
+  assign step_free = !(state_r inside {ST_SELECT, ST_SETUP, ST_RUN}) ||
+      ((state_r == ST_SELECT) && !op_valid_r) || ((state_r == ST_SETUP) && lead_pause) ||
+      (pause_element && !op_valid_r);
+  assign stepping = advance || step_free;
 
   // SEQUENCE STATE
   always_ff @(posedge clk) begin
@@ -448,7 +519,7 @@ module shk_mbc
       quiet_r <= '0;
     end else begin
       if (start_taken) begin
-        refused_r <= i_start_block;
+        refused_r <= start_blocked;
       end
       if (o_sched_refuse) begin
         refused_r <= 1'b1;
@@ -475,14 +546,17 @@ module shk_mbc
   assign quiet = !op_valid_r && !o_hold && !(|i_rec_valid) && !record_pending && !i_entry_busy;
 
   // OPERATION REGISTER
+  // The register keeps its address while a pause counts, so the macro inputs stay still.
+  assign op_load = advance && !(pause_element && !op_valid_r);
+
   always_ff @(posedge clk) begin
     if (!i_rst_n) begin
       op_valid_r <= 1'b0;
       op_write_r <= 1'b0;
       op_polarity_r <= 1'b0;
       op_addr_r <= '0;
-    end else if (advance) begin
-      op_valid_r <= (state_r == ST_RUN);
+    end else if (op_load) begin
+      op_valid_r <= (state_r == ST_RUN) && !pause_element;
       op_write_r <= op_code[0];
       op_polarity_r <= op_code[1];
       op_addr_r <= address;
@@ -507,7 +581,7 @@ module shk_mbc
   logic [OP_INDEX_W-1:0] op_op_index_r;
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (op_load) begin
       op_element_r <= element_r;
       op_op_index_r <= op_index_r;
     end
@@ -559,9 +633,10 @@ module shk_mbc
   // With the scheduler on, an accepted start first checks one group number a cycle against the
   // budget while the controller stays idle, so a refusal leaves the run state as it was.
   assign start_taken = (state_r == ST_IDLE) && !check_r && start;
+  assign start_blocked = i_start_block || !access_any;
   assign check_last = check_r && (check_group_r == GROUP_W'(GROUPS - 1));
   assign check_over = check_over_r || i_sched_over;
-  assign accept = (start_taken && !i_start_block && !i_sched_enable) || (check_last && !check_over);
+  assign accept = (start_taken && !start_blocked && !i_sched_enable) || (check_last && !check_over);
 
   always_ff @(posedge clk) begin
     if (!i_rst_n) begin
@@ -572,7 +647,7 @@ module shk_mbc
       check_r <= !check_last;
       check_group_r <= check_group_r + 1'b1;
       check_over_r <= check_over && !check_last;
-    end else if (start_taken && !i_start_block && i_sched_enable) begin
+    end else if (start_taken && !start_blocked && i_sched_enable) begin
       check_r <= 1'b1;
     end
   end
@@ -585,7 +660,8 @@ module shk_mbc
   end
 
   // GRANT AND RELEASE
-  // A grant that comes while hold keeps the controller in setup is kept until it steps.
+  // A grant that comes while hold keeps the controller in setup is kept until it steps. The
+  // weight goes back at the group's last access, ahead of any pauses that end the microcode.
   assign granted = i_sched_grant || grant_r;
 
   always_ff @(posedge clk) begin
@@ -594,7 +670,8 @@ module shk_mbc
       release_r <= 1'b0;
     end else begin
       grant_r <= (state_r == ST_SETUP) && granted && !stepping;
-      release_r <= (state_r == ST_SELECT) && op_valid_r && advance;
+      release_r <= op_valid_r && advance &&
+          ((state_r == ST_SELECT) || ((state_r == ST_RUN) && !access_ahead));
     end
   end
 
@@ -647,6 +724,23 @@ module shk_mbc
     (state_r == ST_RUN) && $past(state_r == ST_SETUP) |-> $past(granted));
 
   a_release_after_run : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_sched_release |-> $past(state_r == ST_SELECT) && (state_r inside {ST_SETUP, ST_DRAIN}));
+    o_sched_release |-> $past(o_op.valid && !o_hold) &&
+        (($past(state_r == ST_SELECT) && (state_r inside {ST_SETUP, ST_DRAIN})) ||
+         ($past(pause_element) && pause_element)));
+
+  a_no_op_in_pause : assert property (@(posedge clk) disable iff (!i_rst_n)
+    o_pausing |-> !o_op.valid);
+
+  a_pause_index_up : assert property (@(posedge clk) disable iff (!i_rst_n)
+    pause_count |-> (index_step == index_r + 1'b1));
+
+  a_pause_index_loaded : assert property (@(posedge clk) disable iff (!i_rst_n)
+    pause_count && !pause_end |=> (index_r == $past(pause_index)));
+
+  a_pause_holds_element : assert property (@(posedge clk) disable iff (!i_rst_n)
+    pause_count && !pause_end |=> (state_r == ST_RUN) && (element_r == $past(element_r)));
+
+  a_pause_leaves_on_end : assert property (@(posedge clk) disable iff (!i_rst_n)
+    pause_count && pause_end |=> (state_r == ST_SELECT) || (element_r == $past(element_r) + 1'b1));
 
 endmodule

@@ -129,9 +129,22 @@ package shk_pkg;
     logic [1:0] op2;
     logic [1:0] op1;
     logic [1:0] op0;
-    logic [2:0] count;  // operations, 1 to 6
+    logic [2:0] count;  // operations, 1 to 6, or 0 for a pause
     logic down;
   } element_t;
+
+  // An element with count 0 is a pause of (16 + mantissa) << (min(exponent, 18) + 2) cycles.
+  localparam int unsigned PAUSE_MANTISSA_W = 4;
+  localparam int unsigned PAUSE_EXPONENT_W = 5;
+  localparam int unsigned PAUSE_EXPONENT_MAX = 18;
+
+  typedef struct packed {
+    logic [2:0] unused;
+    logic [PAUSE_EXPONENT_W-1:0] exponent;
+    logic [PAUSE_MANTISSA_W-1:0] mantissa;
+    logic [2:0] count;  // 0
+    logic down;  // ignored
+  } pause_element_t;
 
   localparam logic [NUM_ELEMENTS*ELEMENT_W-1:0] MARCH_C_MINUS = {
     {10{ELEMENT_W'(0)}},
@@ -271,7 +284,7 @@ package shk_pkg;
   localparam int unsigned NODE_CFG_W = 1 + 1 + 4 + OFFSET_W + OFFSET_W + 16 + WINDOW_W;
   localparam int unsigned NODE_STATUS_W = 1 + 1 + 1 + 1 + COUNT_W + COUNT_W + 1;
   localparam int unsigned CTRL_CFG_W = NUM_ELEMENTS * ELEMENT_W + 4 + 2 + 1 + MEM_ADDR_W;
-  localparam int unsigned CTRL_STATUS_W = 1 + 1 + 1 + MEMS_PER_CTRL + GROUP_W + 1;
+  localparam int unsigned CTRL_STATUS_W = 1 + 1 + 1 + MEMS_PER_CTRL + GROUP_W + 1 + 1;
   localparam int unsigned BIRA_CFG_W = 1 + SLOT_W;
   localparam int unsigned RECORD_W = SLOT_W + ROW_W + IO_W + IO_W + 1;
   localparam int unsigned REPAIR_W = 4 + 2 * ROW_W + 2 * IO_W;

@@ -46,6 +46,7 @@ module shk_regs
   input  logic [NUM_CTRLS-1:0] i_ctrl_done,
   input  logic [NUM_CTRLS-1:0][MEMS_PER_CTRL-1:0] i_ctrl_fail,
   input  logic [NUM_CTRLS-1:0] i_ctrl_refused,
+  input  logic [NUM_CTRLS-1:0] i_ctrl_pausing,
   input  logic [NUM_CTRLS-1:0] i_analysis_busy,
 
   // fuse manager
@@ -196,7 +197,8 @@ module shk_regs
   } fuse_cmd_reg_t;
 
   typedef struct packed {
-    logic [19:0] reserved_12;
+    logic [18:0] reserved_13;
+    logic pausing;
     logic analysis_busy;
     logic refused;
     logic [MEMS_PER_CTRL-1:0] fail;
@@ -591,6 +593,7 @@ module shk_regs
         fail: i_ctrl_fail[c],
         refused: i_ctrl_refused[c],
         analysis_busy: i_analysis_busy[c],
+        pausing: i_ctrl_pausing[c],
         default: '0
     };
     assign faillog_head[c] = '{

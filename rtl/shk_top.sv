@@ -214,6 +214,7 @@ module shk_top
   logic [NUM_CTRLS-1:0] run_start;
   logic [NUM_CTRLS-1:0][MEMS_PER_CTRL-1:0] ctrl_fail;
   logic [NUM_CTRLS-1:0] ctrl_refused;
+  logic [NUM_CTRLS-1:0] ctrl_pausing;
   logic [NUM_CTRLS-1:0] start_block;
   logic [NUM_CTRLS-1:0] log_pop;
 
@@ -648,6 +649,7 @@ module shk_top
       .o_done(ctrl_done[c]),
       .o_fail(ctrl_fail[c]),
       .o_refused(ctrl_refused[c]),
+      .o_pausing(ctrl_pausing[c]),
       .i_col_latency2(col_latency2[FIRST+:MEMS_PER_CTRL]),
       .i_entry_room(entry_room[c]),
       .i_entry_busy(entry_busy[c]),
@@ -965,6 +967,7 @@ module shk_top
     .i_ctrl_done(ctrl_done),
     .i_ctrl_fail(ctrl_fail),
     .i_ctrl_refused(ctrl_refused),
+    .i_ctrl_pausing(ctrl_pausing),
     .i_analysis_busy(analysis_busy),
     .i_fuse_status(fuse_status),
     .i_unfused(unfused),

@@ -147,7 +147,7 @@ function automatic int seg_width(input int slot); /*verilator no_inline_task*/
     SEG_NODE_CONFIG: return 46;
     SEG_NODE_STATUS: return 37;
     SEG_CTRL_CONFIG: return 277;
-    SEG_CTRL_STATUS: return 15;
+    SEG_CTRL_STATUS: return 16;
     SEG_FIFO_CONFIG: return 4;
     SEG_FIFO_STATUS: return 96;
     SEG_COLLAR_CONFIG: return 5;
