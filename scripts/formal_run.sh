@@ -42,6 +42,7 @@ proofs=(
   "ist_diag unbounded"
   "mutant_m047 unbounded"
   "mutant_m049 unbounded"
+  "mbc_pause unbounded"
 )
 
 # Proofs run side by side, FORMAL_JOBS at a time (default one per core), and their
