@@ -269,7 +269,7 @@ module shk_pipe
     && (o_latency1 <= LATENCY_W'(SEGMENT_FIXED_LATENCY + SEGMENT_NODES * SELECT_EXTRA))));
 
   a_input_source : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_node_bus[0].valid == $past(i_pinbus_en ? i_tbus.valid : i_ist_bus.valid));
+    $past(i_rst_n) |-> o_node_bus[0].valid == $past(i_pinbus_en ? i_tbus.valid : i_ist_bus.valid));
 
   // Each valid word of pin pair 0 or lane 0 reaches node 0 once, in the next cycle, and nothing
   // else does.
