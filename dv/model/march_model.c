@@ -10,6 +10,42 @@
 #define MARCH_MAX_FAULTS 64
 #define MARCH_ENTRY_WORDS 4
 #define MARCH_ENTRY_SYNC 0x5A3u
+#define MARCH_LONG_AGO (-((int64_t)1 << 50))
+#define MARCH_NO_TIME INT64_MIN
+
+/* PAUSE AND RETENTION INTERFACE
+ *
+ * Pause elements (count 0) follow the timing of the specification's March run,
+ * with no hold: one operation a cycle, no cycle between elements, a pause after
+ * an access adds exactly D idle cycles, leading pauses count from the grant and
+ * the first access of a group is in cycle G + 2 + its leading D.
+ *
+ *   march_pause_duration(code)          D of a pause element code
+ *   march_refused(c)                    1 when no element 0 to last is an access element
+ *   march_run(c)                        -2 for such a microcode (no access, logs emptied)
+ *   march_access_time(m, i)             cycle of access i relative to its group's grant
+ *   march_access_element(m, i)          element index of access i, pauses counted
+ *   march_access_operation(m, i)        operation index of access i within its element
+ *   march_access_fail(m, i)             read data XOR expected data, 0 for writes
+ *   march_group_first(c, g)             cycle of the group's first access, from its grant
+ *   march_group_last(c, g)              cycle of the group's last access, from its grant
+ *   march_group_end(c, g)               cycle of the request for the next group (the last
+ *                                       access plus trailing pauses plus one), from its grant
+ *   march_group_grant(c, g)             grant of group g from the run's first grant, when each
+ *                                       request is granted in its own cycle (scheduler off)
+ *   march_group_pause(c, g)             cycles of pause in the group (one pass of the microcode)
+ *   march_add_retention(m, row, col, v, T)
+ *                                       data-retention fault on a physical cell: holding v
+ *                                       for more than T cycles since its last write, the
+ *                                       cell takes and keeps the opposite value
+ *   march_longest_gap(m, addr)          longest write-to-read gap at addr in the last run,
+ *                                       over every address when addr is -1, -1 if none
+ *   march_retention_found(m)            failing reads of the last run that saw a cell of a
+ *                                       retention fault after it lost its value
+ *
+ * A retention cell last written outside a run counts as written long ago, and
+ * the system accesses march_write and march_read never lose a value.
+ */
 
 /* Fault kinds, shared with the memory model */
 enum {
@@ -18,7 +54,8 @@ enum {
   MARCH_FAULT_NO_FALL = 2,     /* cell fails to go 1 to 0 */
   MARCH_FAULT_COUPLE_RISE = 3, /* aggressor rising sets victim (value 0, 1, or 2 to invert) */
   MARCH_FAULT_COUPLE_FALL = 4, /* aggressor falling sets victim */
-  MARCH_FAULT_IO = 5           /* sense amplifier of physical I/O column reads value */
+  MARCH_FAULT_IO = 5,          /* sense amplifier of physical I/O column reads value */
+  MARCH_FAULT_RETENTION = 6    /* cell holding value loses it after limit cycles */
 };
 
 typedef struct {
@@ -28,6 +65,9 @@ typedef struct {
   int value;
   int aggressor_row;
   int aggressor_column;
+  int64_t limit;
+  int64_t written;
+  int decayed;
 } march_fault_t;
 
 typedef struct {
@@ -35,6 +75,10 @@ typedef struct {
   int32_t write;
   int64_t wdata;
   int32_t step;
+  int64_t time;
+  int32_t element;
+  int32_t operation;
+  int64_t difference;
 } march_access_t;
 
 /* Fail entry, as the 128-bit packing gives it in four 32-bit words */
@@ -64,6 +108,7 @@ typedef struct {
   march_entry_t *entries;
   int entry_count;
   int entry_capacity;
+  int retention_reads;
 } march_memory_t;
 
 typedef struct {
@@ -73,12 +118,20 @@ typedef struct {
   int fast_row;
   int xor_mask;
   int depth[MARCH_GROUPS];
+  int64_t first[MARCH_GROUPS];
+  int64_t last_access[MARCH_GROUPS];
+  int64_t end[MARCH_GROUPS];
+  int64_t grant[MARCH_GROUPS];
+  int64_t pause[MARCH_GROUPS];
 } march_controller_t;
 
 static march_memory_t memories[MARCH_MEMS];
 static march_controller_t controllers[MARCH_CONTROLLERS];
 
 static const int march_c_minus[6] = {0x0012, 0x00C4, 0x0064, 0x00C5, 0x0065, 0x0002};
+
+/* Cycle of the access being simulated, MARCH_NO_TIME outside a run */
+static int64_t march_now = MARCH_NO_TIME;
 
 /* GEOMETRY */
 static int mux_of(const march_memory_t *memory) { return 1 << memory->col_bits; }
@@ -100,6 +153,35 @@ static int physical_io(const march_memory_t *memory, int bit) {
   if ((memory->io_en & 1) && memory->io[0] == bit) return memory->width;
   if ((memory->io_en & 2) && memory->io[1] == bit) return memory->width + 1;
   return bit;
+}
+
+/* RETENTION */
+static void retention_settle(march_memory_t *memory, int row, int io, int column) {
+  int physical_column = io * mux_of(memory) + column;
+  uint8_t *cell = &memory->cells[cell_index(memory, row, io, column)];
+  if (march_now == MARCH_NO_TIME) return;
+  for (int f = 0; f < memory->fault_count; f++) {
+    march_fault_t *fault = &memory->faults[f];
+    if (fault->kind != MARCH_FAULT_RETENTION || fault->row != row ||
+        fault->column != physical_column)
+      continue;
+    if (*cell == fault->value && march_now - fault->written > fault->limit) {
+      *cell = (uint8_t)(fault->value ^ 1);
+      fault->decayed = 1;
+    }
+  }
+}
+
+static void retention_written(march_memory_t *memory, int row, int io, int column) {
+  int physical_column = io * mux_of(memory) + column;
+  for (int f = 0; f < memory->fault_count; f++) {
+    march_fault_t *fault = &memory->faults[f];
+    if (fault->kind != MARCH_FAULT_RETENTION || fault->row != row ||
+        fault->column != physical_column)
+      continue;
+    fault->written = march_now == MARCH_NO_TIME ? MARCH_LONG_AGO : march_now;
+    fault->decayed = 0;
+  }
 }
 
 /* CELL ACCESS */
@@ -126,6 +208,7 @@ static int stored_bit(const march_memory_t *memory, int row, int physical_column
 static void cell_write(march_memory_t *memory, int row, int io, int column, int value) {
   uint8_t *cell = &memory->cells[cell_index(memory, row, io, column)];
   int physical_column = io * mux_of(memory) + column;
+  retention_settle(memory, row, io, column);
   for (int f = 0; f < memory->fault_count; f++) {
     const march_fault_t *fault = &memory->faults[f];
     if (fault->row != row || fault->column != physical_column) continue;
@@ -134,16 +217,36 @@ static void cell_write(march_memory_t *memory, int row, int io, int column, int 
     if (fault->kind == MARCH_FAULT_STUCK) value = fault->value;
   }
   *cell = (uint8_t)value;
+  retention_written(memory, row, io, column);
 }
 
 /* WORD ACCESS */
-static uint64_t word_read(const march_memory_t *memory, int addr) {
+static uint64_t word_read(march_memory_t *memory, int addr) {
   int row = physical_row(memory, addr >> memory->col_bits);
   int column = addr & (mux_of(memory) - 1);
   uint64_t data = 0;
-  for (int bit = 0; bit < memory->width; bit++)
+  for (int bit = 0; bit < memory->width; bit++) {
+    retention_settle(memory, row, physical_io(memory, bit), column);
     if (cell_read(memory, row, physical_io(memory, bit), column)) data |= (uint64_t)1 << bit;
+  }
   return data;
+}
+
+/* Bits of a failing read that show a retention cell after its loss */
+static int retention_seen(const march_memory_t *memory, int addr, uint64_t difference) {
+  int row = physical_row(memory, addr >> memory->col_bits);
+  int column = addr & (mux_of(memory) - 1);
+  for (int bit = 0; bit < memory->width; bit++) {
+    int physical_column = physical_io(memory, bit) * mux_of(memory) + column;
+    if (!((difference >> bit) & 1)) continue;
+    for (int f = 0; f < memory->fault_count; f++) {
+      const march_fault_t *fault = &memory->faults[f];
+      if (fault->kind == MARCH_FAULT_RETENTION && fault->decayed && fault->row == row &&
+          fault->column == physical_column)
+        return 1;
+    }
+  }
+  return 0;
 }
 
 static void word_write(march_memory_t *memory, int addr, uint64_t data) {
@@ -185,7 +288,8 @@ static void add_record(march_memory_t *memory, int32_t record) {
   memory->records[memory->record_count++] = record;
 }
 
-static void add_access(march_memory_t *memory, int addr, int write, uint64_t wdata, int step) {
+static march_access_t *add_access(march_memory_t *memory, int addr, int write, uint64_t wdata,
+                                  int step) {
   march_access_t *access;
   if (memory->access_count == memory->access_capacity) {
     memory->access_capacity = memory->access_capacity ? 2 * memory->access_capacity : 1024;
@@ -197,6 +301,11 @@ static void add_access(march_memory_t *memory, int addr, int write, uint64_t wda
   access->write = write;
   access->wdata = (int64_t)wdata;
   access->step = step;
+  access->time = march_now;
+  access->element = -1;
+  access->operation = -1;
+  access->difference = 0;
+  return access;
 }
 
 static void add_entry(march_memory_t *memory, int controller, int slot, int element,
@@ -236,6 +345,7 @@ void march_reset(void) {
     for (int e = 0; e < 6; e++) controllers[c].element[e] = march_c_minus[e];
     controllers[c].last = 5;
   }
+  march_now = MARCH_NO_TIME;
 }
 
 int march_set_memory(int mem, int row_bits, int col_bits, int width) {
@@ -293,7 +403,8 @@ int march_add_fault(int mem, int kind, int row, int column, int value, int aggre
   memory = &memories[mem];
   physical_rows = rows_of(memory) + 2;
   physical_columns = (memory->width + 2) * mux_of(memory);
-  if (memory->fault_count == MARCH_MAX_FAULTS || kind < 0 || kind > MARCH_FAULT_IO) return -1;
+  if (memory->fault_count == MARCH_MAX_FAULTS || kind < 0 || kind > MARCH_FAULT_RETENTION)
+    return -1;
   if (kind == MARCH_FAULT_IO) {
     if (column < 0 || column >= memory->width + 2) return -1;
     row = 0;
@@ -302,6 +413,7 @@ int march_add_fault(int mem, int kind, int row, int column, int value, int aggre
   } else if (row < 0 || row >= physical_rows || column < 0 || column >= physical_columns) {
     return -1;
   }
+  if (kind == MARCH_FAULT_RETENTION && (value < 0 || value > 1)) return -1;
   if (kind == MARCH_FAULT_COUPLE_RISE || kind == MARCH_FAULT_COUPLE_FALL) {
     if (aggressor_row < 0 || aggressor_row >= physical_rows || aggressor_column < 0 ||
         aggressor_column >= physical_columns || value < 0 || value > 2)
@@ -317,6 +429,16 @@ int march_add_fault(int mem, int kind, int row, int column, int value, int aggre
   fault->value = value;
   fault->aggressor_row = aggressor_row;
   fault->aggressor_column = aggressor_column;
+  fault->limit = 0;
+  fault->written = MARCH_LONG_AGO;
+  fault->decayed = 0;
+  return 0;
+}
+
+int march_add_retention(int mem, int row, int column, int value, int64_t cycles) {
+  if (cycles < 0 || march_add_fault(mem, MARCH_FAULT_RETENTION, row, column, value, 0, 0) != 0)
+    return -1;
+  memories[mem].faults[memories[mem].fault_count - 1].limit = cycles;
   return 0;
 }
 
@@ -335,6 +457,23 @@ int64_t march_read(int mem, int addr) {
   if (!valid_memory(mem) || !memories[mem].cells) return 0;
   return (int64_t)word_read(&memories[mem],
                             addr & ((1 << (memories[mem].row_bits + memories[mem].col_bits)) - 1));
+}
+
+/* PAUSES */
+int64_t march_pause_duration(int code) {
+  int mantissa = (code >> 4) & 15;
+  int exponent = (code >> 8) & 31;
+  if (exponent > 18) exponent = 18;
+  return (int64_t)(16 + mantissa) << (exponent + 2);
+}
+
+static int is_pause(int value) { return ((value >> 1) & 7) == 0; }
+
+int march_refused(int controller) {
+  if (!valid_controller(controller)) return 0;
+  for (int e = 0; e <= controllers[controller].last; e++)
+    if (!is_pause(controllers[controller].element[e])) return 0;
+  return 1;
 }
 
 /* MARCH RUN */
@@ -377,12 +516,13 @@ static int32_t fault_record(int slot, int row, uint64_t difference) {
 int march_run(int controller) {
   march_controller_t *control;
   int groups_run = 0;
+  int64_t grant = 0; /* from the run's first grant, each request granted at once */
   if (!valid_controller(controller)) return -1;
   control = &controllers[controller];
 
   for (int e = 0; e <= control->last; e++) {
     int count = (control->element[e] >> 1) & 7;
-    if (count == 0 || count == 7) return -1;
+    if (count == 7) return -1;
   }
 
   for (int s = 0; s < MARCH_SLOTS; s++) {
@@ -390,7 +530,21 @@ int march_run(int controller) {
     memory->record_count = 0;
     memory->access_count = 0;
     memory->entry_count = 0;
+    memory->retention_reads = 0;
+    for (int f = 0; f < memory->fault_count; f++) {
+      memory->faults[f].written = MARCH_LONG_AGO;
+      memory->faults[f].decayed = 0;
+    }
   }
+  for (int g = 0; g < MARCH_GROUPS; g++) {
+    control->depth[g] = 0;
+    control->first[g] = -1;
+    control->last_access[g] = -1;
+    control->end[g] = -1;
+    control->grant[g] = -1;
+    control->pause[g] = 0;
+  }
+  if (march_refused(controller)) return -2;
 
   for (int g = 0; g < MARCH_GROUPS; g++) {
     march_memory_t *members[MARCH_SLOTS];
@@ -400,8 +554,8 @@ int march_run(int controller) {
     int col_bits = 0;
     int depth;
     int step = 0;
+    int64_t next = 2; /* cycle of the next operation, from the grant */
 
-    control->depth[g] = 0;
     for (int s = 0; s < MARCH_SLOTS; s++) {
       march_memory_t *memory = &memories[controller * MARCH_SLOTS + s];
       if (!memory->enable || memory->group != g || !memory->cells) continue;
@@ -414,12 +568,18 @@ int march_run(int controller) {
     if (member_count == 0) continue;
     depth = 1 << (row_bits + col_bits);
     control->depth[g] = depth;
+    control->grant[g] = grant;
     groups_run++;
 
     for (int e = 0; e <= control->last; e++) {
       int value = control->element[e];
       int down = value & 1;
       int count = (value >> 1) & 7;
+      if (count == 0) {
+        next += march_pause_duration(value);
+        control->pause[g] += march_pause_duration(value);
+        continue;
+      }
       for (int position = 0; position < depth; position++) {
         int index = down ? depth - 1 - position : position;
         int addr;
@@ -437,28 +597,40 @@ int march_run(int controller) {
           int op = (value >> (2 * k + 4)) & 3;
           int write = op & 1;
           int inverted = (op >> 1) & 1;
+          march_now = next;
+          if (control->first[g] < 0) control->first[g] = next;
+          control->last_access[g] = next;
           for (int i = 0; i < member_count; i++) {
             march_memory_t *memory = members[i];
+            march_access_t *access;
             uint64_t expected;
             if (row >= rows_of(memory)) continue;
             expected = expected_word(memory, control->background, row, column, inverted);
             if (write) {
-              add_access(memory, addr, 1, expected, step);
+              access = add_access(memory, addr, 1, expected, step);
               word_write(memory, addr, expected);
             } else {
               uint64_t difference = word_read(memory, addr) ^ expected;
-              add_access(memory, addr, 0, 0, step);
+              access = add_access(memory, addr, 0, 0, step);
+              access->difference = (int64_t)difference;
               if (difference) {
                 add_record(memory, fault_record(slots[i], row, difference));
                 add_entry(memory, controller, slots[i], e, k, row, column, difference);
+                if (retention_seen(memory, addr, difference)) memory->retention_reads++;
               }
             }
+            access->element = e;
+            access->operation = k;
           }
           step++;
+          next++;
         }
       }
     }
+    control->end[g] = next;
+    grant += next;
   }
+  march_now = MARCH_NO_TIME;
   return groups_run;
 }
 
@@ -495,6 +667,82 @@ int march_access_write(int mem, int index) {
 int64_t march_access_wdata(int mem, int index) {
   const march_access_t *access = access_at(mem, index);
   return access ? access->wdata : 0;
+}
+
+int64_t march_access_time(int mem, int index) {
+  const march_access_t *access = access_at(mem, index);
+  return access ? access->time : -1;
+}
+
+int march_access_element(int mem, int index) {
+  const march_access_t *access = access_at(mem, index);
+  return access ? access->element : -1;
+}
+
+int march_access_operation(int mem, int index) {
+  const march_access_t *access = access_at(mem, index);
+  return access ? access->operation : -1;
+}
+
+int64_t march_access_fail(int mem, int index) {
+  const march_access_t *access = access_at(mem, index);
+  return access ? access->difference : 0;
+}
+
+/* GROUP TIMING */
+static int valid_group(int controller, int group) {
+  return valid_controller(controller) && group >= 0 && group < MARCH_GROUPS &&
+         controllers[controller].depth[group] != 0;
+}
+
+int64_t march_group_first(int controller, int group) {
+  return valid_group(controller, group) ? controllers[controller].first[group] : -1;
+}
+
+int64_t march_group_last(int controller, int group) {
+  return valid_group(controller, group) ? controllers[controller].last_access[group] : -1;
+}
+
+int64_t march_group_end(int controller, int group) {
+  return valid_group(controller, group) ? controllers[controller].end[group] : -1;
+}
+
+int64_t march_group_grant(int controller, int group) {
+  return valid_group(controller, group) ? controllers[controller].grant[group] : -1;
+}
+
+int64_t march_group_pause(int controller, int group) {
+  return valid_group(controller, group) ? controllers[controller].pause[group] : 0;
+}
+
+/* RETENTION RESULTS */
+int64_t march_longest_gap(int mem, int addr) {
+  const march_memory_t *memory;
+  int64_t *written;
+  int64_t longest = -1;
+  int depth;
+  if (!valid_memory(mem) || !memories[mem].cells) return -1;
+  memory = &memories[mem];
+  depth = 1 << (memory->row_bits + memory->col_bits);
+  written = malloc(sizeof(int64_t) * (size_t)depth);
+  if (!written) return -1;
+  for (int a = 0; a < depth; a++) written[a] = MARCH_NO_TIME;
+  for (int i = 0; i < memory->access_count; i++) {
+    const march_access_t *access = &memory->accesses[i];
+    if (access->addr < 0 || access->addr >= depth) continue;
+    if (access->write) {
+      written[access->addr] = access->time;
+    } else if (written[access->addr] != MARCH_NO_TIME && (addr < 0 || addr == access->addr) &&
+               access->time - written[access->addr] > longest) {
+      longest = access->time - written[access->addr];
+    }
+  }
+  free(written);
+  return longest;
+}
+
+int march_retention_found(int mem) {
+  return valid_memory(mem) ? memories[mem].retention_reads : 0;
 }
 
 int march_access_step(int mem, int index) {

@@ -11,13 +11,20 @@
 #define SCHED_LBIST 3
 #define SCHED_JOBS 8
 #define SCHED_NONE (-1LL)
+#define SCHED_ELEMENTS 16
 
 typedef struct {
   int weight;
   int hold; /* cycles from the grant to the drop of the running bit, -1 for never */
   long long release; /* cycle of the drop when it is known apart from the grant */
+  int timed; /* a March group whose accesses follow from its microcode */
+  long long lead; /* leading pauses */
+  long long span; /* first to last macro access */
+  long long trail; /* trailing pauses */
   long long request;
   long long grant;
+  long long first;
+  long long last;
   long long drop;
 } job_t;
 
@@ -52,6 +59,11 @@ static long long first_cycle;
 static long long last_cycle;
 static int max_total;
 
+/* MICROCODE */
+static int microcode[SCHED_CONTROLLERS][SCHED_ELEMENTS];
+static int microcode_last[SCHED_CONTROLLERS];
+static const int march_c_minus[6] = {0x0012, 0x00C4, 0x0064, 0x00C5, 0x0065, 0x0002};
+
 void sched_reset(void) {
   memset(collar_weight, 0, sizeof(collar_weight));
   memset(collar_enable, 0, sizeof(collar_enable));
@@ -60,6 +72,11 @@ void sched_reset(void) {
   budget = 0;
   enable = 0;
   refused_mask = 0;
+  memset(microcode, 0, sizeof(microcode));
+  for (int c = 0; c < SCHED_CONTROLLERS; c++) {
+    for (int e = 0; e < 6; e++) microcode[c][e] = march_c_minus[e];
+    microcode_last[c] = 5;
+  }
 }
 
 void sched_set_collar(int mem, int weight, int collar_on, int group) {
@@ -100,6 +117,73 @@ int sched_lbist_weight(int cores) {
   return sum;
 }
 
+/* PAUSES
+ * An element with count 0 is a pause of D = (16 + m) * 2^(min(x, 18) + 2)
+ * cycles. A pause takes the D cycles from the one in which the next access
+ * would issue without it, so each pause moves every later access, and the
+ * next group's request, by D. */
+void sched_set_element(int controller, int element, int value) {
+  if (controller < 0 || controller >= SCHED_CONTROLLERS || element < 0 || element >= SCHED_ELEMENTS)
+    return;
+  microcode[controller][element] = value & 0xFFFF;
+}
+
+void sched_set_last(int controller, int last) {
+  if (controller >= 0 && controller < SCHED_CONTROLLERS) microcode_last[controller] = last & 15;
+}
+
+long long sched_pause_cycles(int value) {
+  int mantissa = (value >> 4) & 15;
+  int exponent = (value >> 8) & 31;
+  if (exponent > 18) exponent = 18;
+  return (long long)(16 + mantissa) << (exponent + 2);
+}
+
+static int is_pause(int value) { return ((value >> 1) & 7) == 0; }
+
+static long long element_cycles(int value, int depth) {
+  return is_pause(value) ? sched_pause_cycles(value) : (long long)depth * ((value >> 1) & 7);
+}
+
+/* Cycles after the grant G: the first access of access element e, or the
+ * first cycle in which pause e reads pausing 1. -1 past last. */
+long long sched_element_start(int controller, int depth, int element) {
+  long long t = 2;
+  if (controller < 0 || controller >= SCHED_CONTROLLERS || element < 0 ||
+      element > microcode_last[controller])
+    return -1;
+  for (int e = 0; e < element; e++) t += element_cycles(microcode[controller][e], depth);
+  return t;
+}
+
+/* Cycles after the grant of the request for the next group, which is also
+ * where the trailing pauses end */
+static long long group_end(int controller, int depth) {
+  if (controller < 0 || controller >= SCHED_CONTROLLERS) return -1;
+  return sched_element_start(controller, depth, microcode_last[controller]) +
+         element_cycles(microcode[controller][microcode_last[controller]], depth);
+}
+
+/* Leading pauses, first to last access, and trailing pauses of one group */
+static int group_timing(int controller, int depth, long long *lead, long long *span,
+                        long long *trail) {
+  int first = -1;
+  int last = -1;
+  long long end = group_end(controller, depth);
+  for (int e = 0; e <= microcode_last[controller]; e++) {
+    if (is_pause(microcode[controller][e])) continue;
+    if (first < 0) first = e;
+    last = e;
+  }
+  if (first < 0) return -1;
+  *lead = sched_element_start(controller, depth, first) - 2;
+  *span = sched_element_start(controller, depth, last) +
+          element_cycles(microcode[controller][last], depth) - 1 -
+          sched_element_start(controller, depth, first);
+  *trail = end - 1 - (*span + *lead + 2);
+  return 0;
+}
+
 static int fits_alone(int weight) { return !enable || weight <= budget; }
 
 /* START CHECK
@@ -129,7 +213,8 @@ int sched_refused_mask(void) { return refused_mask; }
 /* PLAN
  * Each requester gets the cycle of its first request and its jobs in order:
  * March groups in increasing number, or one logic BIST run. A controller
- * requests its next group in the cycle before the drop of the previous one. */
+ * requests its next group in the cycle before the drop of the previous one,
+ * or, for a group planned from its microcode, after its trailing pauses. */
 void sched_plan_clear(void) {
   memset(requesters, 0, sizeof(requesters));
   for (int r = 0; r < SCHED_REQUESTERS; r++) {
@@ -156,6 +241,7 @@ int sched_plan_job(int requester, int weight, int hold) {
   r->job[r->jobs].weight = weight;
   r->job[r->jobs].hold = hold;
   r->job[r->jobs].release = SCHED_NONE;
+  r->job[r->jobs].timed = 0;
   r->jobs++;
   return r->jobs - 1;
 }
@@ -165,6 +251,24 @@ int sched_plan_job(int requester, int weight, int hold) {
 int sched_plan_job_drop(int requester, int weight, long long drop) {
   int j = sched_plan_job(requester, weight, 0);
   if (j >= 0) requesters[requester].job[j].release = drop;
+  return j;
+}
+
+/* A March group of depth N without failures, its accesses and its release
+ * following from the grant and the controller's microcode */
+int sched_plan_group(int controller, int weight, int depth) {
+  long long lead;
+  long long span;
+  long long trail;
+  int j;
+  if (controller < 0 || controller >= SCHED_CONTROLLERS || depth <= 0) return -1;
+  if (group_timing(controller, depth, &lead, &span, &trail) != 0) return -1;
+  j = sched_plan_job(controller, weight, 0);
+  if (j < 0) return -1;
+  requesters[controller].job[j].timed = 1;
+  requesters[controller].job[j].lead = lead;
+  requesters[controller].job[j].span = span;
+  requesters[controller].job[j].trail = trail;
   return j;
 }
 
@@ -193,10 +297,17 @@ static void grant(int q, int j, long long cycle) {
   requester_t *r = &requesters[q];
   job_t *job = &r->job[j];
   job->grant = cycle;
-  if (job->release != SCHED_NONE) job->drop = job->release;
-  else if (job->hold >= 0) job->drop = cycle + job->hold;
-  if (q != SCHED_LBIST && job->drop != SCHED_NONE && j + 1 < r->jobs)
-    r->job[j + 1].request = job->drop - 1;
+  if (job->timed) {
+    job->first = cycle + 2 + job->lead;
+    job->last = job->first + job->span;
+    job->drop = job->last + 2;
+    if (j + 1 < r->jobs) r->job[j + 1].request = job->last + job->trail + 1;
+  } else {
+    if (job->release != SCHED_NONE) job->drop = job->release;
+    else if (job->hold >= 0) job->drop = cycle + job->hold;
+    if (q != SCHED_LBIST && job->drop != SCHED_NONE && j + 1 < r->jobs)
+      r->job[j + 1].request = job->drop - 1;
+  }
   grants[grant_count].requester = q;
   grants[grant_count].job = j;
   grant_count++;
@@ -269,6 +380,27 @@ int sched_plan_run(long long limit) {
 long long sched_grant_cycle(int requester, int job) {
   if (requester < 0 || requester >= SCHED_REQUESTERS || job < 0 || job >= SCHED_JOBS) return -1;
   return requesters[requester].job[job].grant;
+}
+
+static const job_t *job_at(int requester, int job) {
+  if (requester < 0 || requester >= SCHED_REQUESTERS || job < 0 || job >= SCHED_JOBS) return 0;
+  return &requesters[requester].job[job];
+}
+
+long long sched_request_cycle(int requester, int job) {
+  const job_t *found = job_at(requester, job);
+  return found ? found->request : SCHED_NONE;
+}
+
+/* First and last macro access of a timed group, -1 before its grant */
+long long sched_first_access(int requester, int job) {
+  const job_t *found = job_at(requester, job);
+  return found && found->timed && found->grant != SCHED_NONE ? found->first : SCHED_NONE;
+}
+
+long long sched_last_access(int requester, int job) {
+  const job_t *found = job_at(requester, job);
+  return found && found->timed && found->grant != SCHED_NONE ? found->last : SCHED_NONE;
 }
 
 int sched_grant_count(void) { return grant_count; }

@@ -28,6 +28,21 @@ import "DPI-C" function int march_access_addr(input int mem, input int index);
 import "DPI-C" function int march_access_write(input int mem, input int index);
 import "DPI-C" function longint march_access_wdata(input int mem, input int index);
 import "DPI-C" function int march_access_step(input int mem, input int index);
+import "DPI-C" function longint march_pause_duration(input int code);
+import "DPI-C" function int march_refused(input int controller);
+import "DPI-C" function longint march_access_time(input int mem, input int index);
+import "DPI-C" function int march_access_element(input int mem, input int index);
+import "DPI-C" function int march_access_operation(input int mem, input int index);
+import "DPI-C" function longint march_access_fail(input int mem, input int index);
+import "DPI-C" function longint march_group_first(input int controller, input int group);
+import "DPI-C" function longint march_group_last(input int controller, input int group);
+import "DPI-C" function longint march_group_end(input int controller, input int group);
+import "DPI-C" function longint march_group_grant(input int controller, input int group);
+import "DPI-C" function longint march_group_pause(input int controller, input int group);
+import "DPI-C" function int march_add_retention(input int mem, input int row, input int column,
+                                                input int value, input longint cycles);
+import "DPI-C" function longint march_longest_gap(input int mem, input int addr);
+import "DPI-C" function int march_retention_found(input int mem);
 
 // FAULT KINDS
 localparam int FAULT_STUCK = 0;
@@ -36,6 +51,7 @@ localparam int FAULT_NO_FALL = 2;
 localparam int FAULT_COUPLE_RISE = 3;
 localparam int FAULT_COUPLE_FALL = 4;
 localparam int FAULT_IO = 5;
+localparam int FAULT_RETENTION = 6;
 
 localparam int MEMORIES = 24;
 localparam int CONTROLLERS = 3;
@@ -118,6 +134,36 @@ end
     default: tb_error($sformatf("no memory %0d", m)); \
   endcase
 
+// The same dispatch for a function whose value goes to TARGET
+`define SHK_MEM_VALUE(TARGET, CALL) \
+  case (m) \
+    0: TARGET = g_mem[0].u_model.CALL; \
+    1: TARGET = g_mem[1].u_model.CALL; \
+    2: TARGET = g_mem[2].u_model.CALL; \
+    3: TARGET = g_mem[3].u_model.CALL; \
+    4: TARGET = g_mem[4].u_model.CALL; \
+    5: TARGET = g_mem[5].u_model.CALL; \
+    6: TARGET = g_mem[6].u_model.CALL; \
+    7: TARGET = g_mem[7].u_model.CALL; \
+    8: TARGET = g_mem[8].u_model.CALL; \
+    9: TARGET = g_mem[9].u_model.CALL; \
+    10: TARGET = g_mem[10].u_model.CALL; \
+    11: TARGET = g_mem[11].u_model.CALL; \
+    12: TARGET = g_mem[12].u_model.CALL; \
+    13: TARGET = g_mem[13].u_model.CALL; \
+    14: TARGET = g_mem[14].u_model.CALL; \
+    15: TARGET = g_mem[15].u_model.CALL; \
+    16: TARGET = g_mem[16].u_model.CALL; \
+    17: TARGET = g_mem[17].u_model.CALL; \
+    18: TARGET = g_mem[18].u_model.CALL; \
+    19: TARGET = g_mem[19].u_model.CALL; \
+    20: TARGET = g_mem[20].u_model.CALL; \
+    21: TARGET = g_mem[21].u_model.CALL; \
+    22: TARGET = g_mem[22].u_model.CALL; \
+    23: TARGET = g_mem[23].u_model.CALL; \
+    default: tb_error($sformatf("no memory %0d", m)); \
+  endcase
+
 // MODEL ACCESS
 task automatic mem_model_clear(input int m); /*verilator no_inline_task*/
   `SHK_MEM_DISPATCH(clear())
@@ -155,6 +201,11 @@ task automatic mem_model_access(input int m, input int index, output longint cyc
   `SHK_MEM_DISPATCH(get_access(index, cycle, write, addr, wdata))
 endtask
 
+task automatic mem_model_retention(input int m, input int row, input int column, input int value,
+                                   input longint limit); /*verilator no_inline_task*/
+  `SHK_MEM_DISPATCH(add_retention(row, column, value, limit))
+endtask
+
 // Injects one fault into both the memory model and the March simulator
 task automatic mem_fault(input int m, input int kind, input int row, input int column,
                          input int value, input int aggressor_row = 0,
@@ -163,6 +214,66 @@ task automatic mem_fault(input int m, input int kind, input int row, input int c
   if (march_add_fault(m, kind, row, column, value, aggressor_row, aggressor_column) != 0)
     tb_error($sformatf("March simulator refused fault %0d on memory %0d", kind, m));
 endtask
+
+// Data-retention fault on a physical cell, in both models
+task automatic mem_retention(input int m, input int row, input int column, input int value,
+                             input longint limit); /*verilator no_inline_task*/
+  mem_model_retention(m, row, column, value, limit);
+  if (march_add_retention(m, row, column, value, limit) != 0)
+    tb_error($sformatf("March simulator refused a retention fault on memory %0d", m));
+endtask
+
+// PAUSE MICROCODE
+// Element code of a pause of (16 + mantissa) * 2^(min(exponent, 18) + 2) cycles
+function automatic int pause_code(int mantissa, int exponent); /*verilator no_inline_task*/
+  return ((exponent & 31) << 8) | ((mantissa & 15) << 4);
+endfunction
+
+// ACCESS TIMES AT THE MACRO PORTS
+// Cycle of access index of memory m, and the size of its log
+function automatic longint mem_access_cycle(int m, int index); /*verilator no_inline_task*/
+  longint cycle = -1;
+  `SHK_MEM_VALUE(cycle, access_cycle(index))
+  return cycle;
+endfunction
+
+function automatic int mem_log_length(int m); /*verilator no_inline_task*/
+  int size = 0;
+  `SHK_MEM_VALUE(size, log_length())
+  return size;
+endfunction
+
+// Compares every access time of memory m, relative to its first access, with
+// the March simulator's timing. Returns the number of differences.
+function automatic int mem_check_times(int m, string label, int shown = 4); /*verilator no_inline_task*/
+  int size;
+  int errors = 0;
+  longint base_seen;
+  longint base_model;
+  size = mem_log_length(m);
+  if (size == 0 || size != march_access_count(m)) begin
+    tb_error($sformatf("%s: memory %0d made %0d accesses, expected %0d", label, m, size,
+                       march_access_count(m)));
+    return 1;
+  end
+  base_seen = mem_access_cycle(m, 0);
+  base_model = march_access_time(m, 0);
+  for (int i = 1; i < size; i++) begin
+    longint seen = mem_access_cycle(m, i) - base_seen;
+    longint expected = march_access_time(m, i) - base_model;
+    if (seen != expected) begin
+      if (errors < shown) begin
+        tb_error($sformatf(
+                 "%s: memory %0d access %0d (element %0d operation %0d) in cycle %0d after the first, expected %0d",
+                 label, m, i, march_access_element(m, i), march_access_operation(m, i), seen,
+                 expected));
+      end
+      errors++;
+    end
+  end
+  if (errors > shown) tb_error($sformatf("%s: memory %0d, %0d access times differ", label, m, errors));
+  return errors;
+endfunction
 
 // SYSTEM PORT
 initial begin

@@ -30,6 +30,8 @@ module shk_mem_model #(
   localparam int FAULT_COUPLE_RISE = 3;
   localparam int FAULT_COUPLE_FALL = 4;
   localparam int FAULT_IO = 5;
+  localparam int FAULT_RETENTION = 6;
+  localparam longint LONG_AGO = -(longint'(1) <<< 50);
 
   typedef struct {
     int kind;
@@ -38,6 +40,8 @@ module shk_mem_model #(
     int value;
     int aggressor_row;
     int aggressor_column;
+    longint limit;  // retention: cycles the cell holds value
+    longint written;  // retention: cycle of the cell's last write
   } fault_t;
 
   typedef struct {
@@ -97,6 +101,24 @@ module shk_mem_model #(
     fault.value = value;
     fault.aggressor_row = aggressor_row;
     fault.aggressor_column = aggressor_column;
+    fault.limit = 0;
+    fault.written = LONG_AGO;
+    faults.push_back(fault);
+  endtask
+
+  // A cell that holds value for more than limit cycles after its last write
+  // reads, and keeps, the opposite value.
+  task automatic add_retention(input int fault_row, input int column, input int value,
+                               input longint limit);  /*verilator no_inline_task*/
+    fault_t fault;
+    fault.kind = FAULT_RETENTION;
+    fault.row = fault_row;
+    fault.column = column;
+    fault.value = value;
+    fault.aggressor_row = 0;
+    fault.aggressor_column = 0;
+    fault.limit = limit;
+    fault.written = LONG_AGO;
     faults.push_back(fault);
   endtask
 
@@ -121,6 +143,14 @@ module shk_mem_model #(
     access_wdata = accesses[index].wdata;
   endtask
 
+  function automatic longint access_cycle(input int index);  /*verilator no_inline_task*/
+    return accesses[index].cycle;
+  endfunction
+
+  function automatic int log_length();  /*verilator no_inline_task*/
+    return accesses.size();
+  endfunction
+
   // REPAIR MAPPING
   function automatic int physical_row(input int logical_row);  /*verilator no_inline_task*/
     if (spare_row_en[0] && int'(spare_row[0]) == logical_row) return ROWS;
@@ -134,6 +164,29 @@ module shk_mem_model #(
     return bit_index;
   endfunction
 
+  // RETENTION
+  function automatic void retention_settle(input int cell_row, input int cell_io,
+                                           input int column);  /*verilator no_inline_task*/
+    int physical_column = cell_io * MUX + column;
+    foreach (faults[f]) begin
+      if (faults[f].kind == FAULT_RETENTION && faults[f].row == cell_row &&
+          faults[f].column == physical_column &&
+          cells[cell_row][column][cell_io] == faults[f].value[0] &&
+          cycle - faults[f].written > faults[f].limit)
+        cells[cell_row][column][cell_io] = !faults[f].value[0];
+    end
+  endfunction
+
+  function automatic void retention_written(input int cell_row, input int cell_io,
+                                            input int column);  /*verilator no_inline_task*/
+    int physical_column = cell_io * MUX + column;
+    foreach (faults[f]) begin
+      if (faults[f].kind == FAULT_RETENTION && faults[f].row == cell_row &&
+          faults[f].column == physical_column)
+        faults[f].written = cycle;
+    end
+  endfunction
+
   // CELL ACCESS
   function automatic bit stored_bit(input int cell_row, input int physical_column);
     /*verilator no_inline_task*/
@@ -142,8 +195,10 @@ module shk_mem_model #(
 
   function automatic bit cell_read(input int cell_row, input int cell_io, input int column);
     /*verilator no_inline_task*/
-    bit value = cells[cell_row][column][cell_io];
+    bit value;
     int physical_column = cell_io * MUX + column;
+    retention_settle(cell_row, cell_io, column);
+    value = cells[cell_row][column][cell_io];
     foreach (faults[f])
     if (faults[f].kind == FAULT_STUCK && faults[f].row == cell_row &&
           faults[f].column == physical_column)
@@ -165,6 +220,7 @@ module shk_mem_model #(
       end
     end
     cells[cell_row][column][cell_io] = value;
+    retention_written(cell_row, cell_io, column);
   endfunction
 
   // WORD ACCESS

@@ -50,6 +50,38 @@ import "DPI-C" function int sched_grant_requester(input int index);
 import "DPI-C" function int sched_cancelled();
 import "DPI-C" function int sched_max_total();
 import "DPI-C" function int sched_status_at(input longint cycle);
+import "DPI-C" function void sched_set_element(
+  input int controller,
+  input int element,
+  input int value
+);
+import "DPI-C" function void sched_set_last(
+  input int controller,
+  input int last
+);
+import "DPI-C" function longint sched_pause_cycles(input int value);
+import "DPI-C" function longint sched_element_start(
+  input int controller,
+  input int depth,
+  input int element
+);
+import "DPI-C" function int sched_plan_group(
+  input int controller,
+  input int weight,
+  input int depth
+);
+import "DPI-C" function longint sched_request_cycle(
+  input int requester,
+  input int job
+);
+import "DPI-C" function longint sched_first_access(
+  input int requester,
+  input int job
+);
+import "DPI-C" function longint sched_last_access(
+  input int requester,
+  input int job
+);
 
 // FIELDS
 localparam int SCHED_LBIST = 3;
@@ -142,6 +174,10 @@ function automatic void sched_model_sync(); /*verilator no_inline_task*/
   end
   for (int n = 0; n < NUM_NODES; n++) sched_set_core_weight(n, sc_core_weight[n]);
   sched_set_budget(sc_budget, int'(sc_enable));
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    for (int e = 0; e < 16; e++) sched_set_element(c, e, plan_element[c][e]);
+    sched_set_last(c, plan_last[c]);
+  end
 endfunction
 
 function automatic void sched_plan_reset(); /*verilator no_inline_task*/
