@@ -628,6 +628,68 @@ int fuse_program_compare(void) {
   return 0;
 }
 
+/* PROGRAM TIME
+   The specification's bound on the cycles from the request to the end of a Program that
+   writes, for the records of the last planned Program. */
+static int word_span(int first, int bits) { return (first + bits - 1) / 32 - first / 32 + 1; }
+
+static int program_cycle(int latency, int ready_low) { return 8 + latency + ready_low; }
+
+static int skip_words(void) {
+  if (program_skips == 0) return 0;
+  return word_span(program_start, FUSE_SKIP_BITS * program_skips);
+}
+
+int fuse_program_bound(int latency, int ready_low) {
+  int c = program_cycle(latency, ready_low);
+  int k = skip_words();
+  int g = program_skips > 0;
+  int r = 0;
+  int w = 0;
+  for (int i = 0; i < plan_count; i++) {
+    if (plan[i].skip) continue;
+    r++;
+    w += word_span(plan[i].start, plan[i].length);
+  }
+  return (FUSE_BITS - program_start) + 2 * (fuse_chain_length() + 14 * r + 25) + k * (32 + c) +
+         (w + r + g) * c + 2 * latency + 7;
+}
+
+/* Bits of a word that a Program sets in one write: planned, not set before, neither the old
+   end nor a record's start bit */
+static int word_has_program(int word, int first, int last, int start) {
+  for (int k = first; k < last; k++) {
+    if (k / 32 != word || k == program_start || k == start) continue;
+    if (image_bit(expected, k) && !image_bit(before, k)) return 1;
+  }
+  return 0;
+}
+
+/* Words of the skip cover and of the records in which the Program has nothing to set */
+int fuse_program_empty_words(void) {
+  int empty = 0;
+  int skip_end = program_start + FUSE_SKIP_BITS * program_skips;
+  for (int word = program_start / 32; program_skips > 0 && word <= (skip_end - 1) / 32; word++)
+    empty += !word_has_program(word, program_start, skip_end, -1);
+  for (int i = 0; i < plan_count; i++) {
+    int start = plan[i].start;
+    int end = start + plan[i].length;
+    if (plan[i].skip) continue;
+    for (int word = start / 32; word <= (end - 1) / 32; word++)
+      empty += !word_has_program(word, start, end, start);
+  }
+  return empty;
+}
+
+/* The time the specification gives for an OTP that answers every read in exactly latency
+   cycles, holds ready low exactly ready_low cycles after each program and high otherwise */
+int fuse_program_time(int latency, int ready_low) {
+  int c = program_cycle(latency, ready_low);
+  int slack = program_start >= 992 ? latency + 1 : 31 - program_start % 32;
+  if (slack > latency + 1) slack = latency + 1;
+  return fuse_program_bound(latency, ready_low) - slack - (c - 1) * fuse_program_empty_words();
+}
+
 /* OTP ACCESS ORDER */
 void fuse_otp_log_clear(void) { otp_log_count = 0; }
 

@@ -17,6 +17,7 @@ module shk_otp_model #(
   localparam int MAX_LATENCY = 8;
   localparam int FIRST_READ_CYCLE = 26;  // word 0 of a load after i_rst_n
   localparam int REQUEST_GAP = 2;  // cycles from rvalid, or from the ready after a program
+  localparam int READBACK_GAP = 3;  // from the ready that ends a program to its read-back
   localparam longint NEVER = -1000;
 
   typedef struct {
@@ -41,6 +42,8 @@ module shk_otp_model #(
   int fixed_latency = 0;  // 0 draws each read's latency from 1 to MAX_LATENCY
   int ready_low_percent = 25;  // cycles with ready low outside a program
   int program_busy_max = 4;  // ready stays low 1 to this many cycles after a program
+  int program_busy = 0;  // 0 draws each program's low cycles up to program_busy_max
+  bit program_ready_high = 1'b0;  // ready stays high after a program (+OTP_READY_HIGH)
   int stuck_bit = -1;  // fuse bit that never programs
   bit hold_ready_low = 1'b0;  // ready low until cleared
   bit trace = 1'b0;  // print every request taken (+OTP_TRACE)
@@ -74,9 +77,12 @@ module shk_otp_model #(
   longint last_return = NEVER;
   bit program_open = 1'b0;  // a program was taken and ready has not risen since
   longint program_ready = NEVER;
+  bit readback_due = 1'b0;  // the next request raised is the read-back of a program
+  bit ready_after_program = 1'b0;  // the next cycle follows a program taken with ready kept high
 
   initial begin
     trace = $test$plusargs("OTP_TRACE");
+    program_ready_high = $test$plusargs("OTP_READY_HIGH");
     foreach (words[i]) words[i] = '0;
     ready  = 1'b1;
     rvalid = 1'b0;
@@ -113,6 +119,14 @@ module shk_otp_model #(
 
   function automatic void set_hold(bit hold);
     hold_ready_low = hold;
+  endfunction
+
+  function automatic void set_program_busy(int cycles);
+    program_busy = cycles;
+  endfunction
+
+  function automatic void set_program_ready_high(bit high);
+    program_ready_high = high;
   endfunction
 
   function automatic void clear_log();
@@ -194,6 +208,7 @@ module shk_otp_model #(
     if (program_open && ready) begin
       program_ready = now;
       program_open  = 1'b0;
+      readback_due  = 1'b1;
     end
     raised = req === 1'b1 && !request_up;
     request_up = req === 1'b1;
@@ -228,6 +243,16 @@ module shk_otp_model #(
     end else if (word0_return != NEVER && now >= word0_return + REQUEST_GAP) begin
       fail("no read of word 1 raised in cycle t+2 after word 0 returned in t");
       word0_return = NEVER;
+    end
+
+    // read-back of a program
+    if (raised && readback_due) begin
+      if (we !== 1'b0 || now != program_ready + READBACK_GAP) begin
+        fail($sformatf("%s of word %0d raised in cycle r+%0d after the i_otp_ready in cycle r %s%0d",
+                       we ? "program" : "read", addr, now - program_ready,
+                       "that ended a program, expected its read-back in r+", READBACK_GAP));
+      end
+      readback_due = 1'b0;
     end
 
     // programs after a program
@@ -266,6 +291,8 @@ module shk_otp_model #(
       last_return = NEVER;
       program_open = 1'b0;
       program_ready = NEVER;
+      readback_due = 1'b0;
+      ready_after_program = 1'b0;
     end else begin
       if ($isunknown(req)) fail("o_otp_req is unknown");
       request_timing(cycle - 1);
@@ -300,7 +327,8 @@ module shk_otp_model #(
                                taken: cycle - 1, returned: NEVER});
           program_count++;
           program_open = 1'b1;
-          busy = $urandom_range(program_busy_max, 1);
+          if (program_ready_high) ready_after_program = 1'b1;
+          else busy = program_busy > 0 ? program_busy : $urandom_range(program_busy_max, 1);
         end else begin
           pending_data = words[addr];
           accesses.push_back('{write: 1'b0, addr: int'(addr), data: pending_data,
@@ -325,7 +353,10 @@ module shk_otp_model #(
     end
 
     // ready for the next cycle
-    if (busy > 0) begin
+    if (ready_after_program) begin
+      ready <= 1'b1;
+      ready_after_program = 1'b0;
+    end else if (busy > 0) begin
       ready <= 1'b0;
       busy--;
     end else begin

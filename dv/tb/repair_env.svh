@@ -55,6 +55,9 @@ import "DPI-C" function void fuse_otp_log_clear();
 import "DPI-C" function void fuse_otp_log(input int write, input int word, input int data);
 import "DPI-C" function int fuse_program_check_order(input int code, input int stuck);
 import "DPI-C" function int fuse_partial_compare(input int list_end);
+import "DPI-C" function int fuse_program_bound(input int latency, input int ready_low);
+import "DPI-C" function int fuse_program_time(input int latency, input int ready_low);
+import "DPI-C" function int fuse_program_empty_words();
 import "DPI-C" function string fuse_message();
 
 // LOADER STATUS FIELDS
@@ -405,6 +408,43 @@ task automatic do_repair_apply(input bit refused, input bit check_hold); /*veril
   repair_check_ports(refused ? "after a refused Apply" : "after Apply");
 endtask
 
+// PROGRAM OVER APB
+// With repair_program_apb set, Program is requested through FUSE_CMD, so that
+// its command cycle is the access phase of the write at the ports. Its end is
+// taken as the first cycle after the command with o_irq high, while fuse_done
+// is the only enabled interrupt.
+bit repair_program_apb = 1'b0;
+longint repair_program_command = -1;
+longint repair_program_end = -1;
+bit repair_end_watch = 1'b0;
+localparam int PROGRAM_END_LIMIT = 200000;  // cycles to wait for o_irq after the command
+
+always @(posedge clk) begin
+  if (repair_end_watch && repair_program_end < 0 && o_irq === 1'b1) repair_program_end = bus_cycle;
+end
+
+task automatic repair_program_request_apb(); /*verilator no_inline_task*/
+  logic [31:0] rdata;
+  logic slverr;
+  reg_write("IRQ_ENABLE", reg_put("IRQ_ENABLE.fuse_done", 1));
+  reg_write("IRQ_STATUS", reg_put("IRQ_STATUS.fuse_done", 1));
+  if (o_irq !== 1'b0) tb_error($sformatf("o_irq %b before the Program request", o_irq));
+  repair_program_end = -1;
+  repair_end_watch = 1'b1;
+  apb_transfer(1'b1, reg_addr("FUSE_CMD"),
+               reg_put("FUSE_CMD.program", 1) | reg_put("FUSE_CMD.key", regs_key()), -1, rdata,
+               slverr);
+  repair_program_command = apb_done_cycle;
+  if (slverr !== 1'b0) tb_error($sformatf("write of FUSE_CMD: pslverr %b", slverr));
+  while (repair_program_end < 0 && bus_cycle - repair_program_command < PROGRAM_END_LIMIT) begin
+    @(negedge clk);
+  end
+  repair_end_watch = 1'b0;
+  if (repair_program_end < 0) tb_error("no o_irq after the Program request");
+  reg_write("IRQ_STATUS", reg_put("IRQ_STATUS.fuse_done", 1));
+  reg_write("IRQ_ENABLE", 0);
+endtask
+
 // Requests Program, waits for its end and checks the code, the OTP and the
 // status. A negative expected code means what the fuse model predicts.
 task automatic do_repair_program(input int expected_code, input bit check_hold); /*verilator no_inline_task*/
@@ -431,7 +471,8 @@ task automatic do_repair_program(input int expected_code, input bit check_hold);
   repair_hold_cycles = 0;
   repair_hold_watch = check_hold;
   repair_sys_watch = check_hold;
-  mem_seg_rw(LOADER_STATUS_SLOT, 1024'(1) << LOADER_PROGRAM, status);
+  if (repair_program_apb) repair_program_request_apb();
+  else mem_seg_rw(LOADER_STATUS_SLOT, 1024'(1) << LOADER_PROGRAM, status);
   do begin
     mem_seg_read(LOADER_STATUS_SLOT, status);
     polls++;

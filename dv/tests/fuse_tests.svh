@@ -186,6 +186,7 @@ localparam int FIRST_READ_CYCLE = 26;  // as in the OTP model
 localparam int WORD1_GAP = 2;  // from the rvalid of word 0 to the read of word 1
 localparam int LOAD_WORST_DEFAULT = 1599;  // longest full-fuse load, latency 8 and ready high
 localparam int LOAD_WORST_SMALL = 1257;
+localparam int LOAD_IMAGE_SEED = 1;
 
 // Word 0 in cycle 2 of the load, and word 1 two cycles after word 0 returned
 function automatic void fuse_check_first_reads(string step); /*verilator no_inline_task*/
@@ -212,6 +213,10 @@ task automatic test_fuse_load_timing(); /*verilator no_inline_task*/
   int worst = 0;
   int worst_mix = 0;
   repair_init();
+
+  // The images come from a seed of their own, so that other processes of the testbench do not
+  // change them.
+  process::self().srandom(LOAD_IMAGE_SEED);
   u_otp.set_latency(8);
   u_otp.set_backpressure(0);
   for (int mix = 0; mix < MIXES; mix++) begin
@@ -1288,6 +1293,169 @@ task automatic test_fuse_repair_flow(); /*verilator no_inline_task*/
   for (int c = 0; c < CONTROLLERS; c++) repair_verify(c);
 endtask
 
+// PROGRAM TIME
+// A Program requested over APB acts in the cycle after the write's access
+// phase (u), ends in cycle u + T, and IRQ_STATUS.fuse_done and with it o_irq
+// are 1 from u + T + 1. The OTP answers every read in exactly the given
+// latency and holds i_otp_ready low for exactly ready_low cycles after each
+// program, or keeps it high with ready_low 0, so T must also equal the close
+// value that the specification gives.
+task automatic fuse_timed_program(input int latency, input int ready_low, input string step); /*verilator no_inline_task*/
+  longint cycles;
+  int bound;
+  int close;
+  u_otp.set_latency(latency);
+  u_otp.set_backpressure(0);
+  u_otp.set_program_busy(ready_low);
+  u_otp.set_program_ready_high(ready_low == 0);
+  repair_program_apb = 1'b1;
+  repair_program(PROGRAM_OK);
+  repair_program_apb = 1'b0;
+  u_otp.set_program_ready_high(1'b0);
+  u_otp.set_program_busy(0);
+  if (repair_program_end < 0) return;
+
+  cycles = repair_program_end - repair_program_command - 2;
+  bound = fuse_program_bound(latency, ready_low);
+  close = fuse_program_time(latency, ready_low);
+  $display("%s: list end %0d, %0d skip and %0d new records, %0d OTP writes, %0d empty words",
+           step, fuse_program_record_start(0), fuse_program_skips(),
+           fuse_program_records() - fuse_program_skips(), u_otp.log_size(),
+           fuse_program_empty_words());
+  $display("%s: latency %0d, ready low %0d, Program time %0d cycles, bound %0d, close value %0d",
+           step, latency, ready_low, cycles, bound, close);
+  if (u_otp.log_size() == 0) tb_error($sformatf("%s: the Program wrote nothing", step));
+  if (cycles > bound) begin
+    tb_error($sformatf("%s: Program took %0d cycles, the bound is %0d", step, cycles, bound));
+  end
+  if (cycles != close) begin
+    tb_error($sformatf("%s: Program took %0d cycles, the specification gives %0d for this OTP",
+                       step, cycles, close));
+  end
+endtask
+
+// The list and the loaded repairs after a reset against those applied
+task automatic fuse_check_loaded(input logic [37:0] applied[MEMORIES],
+                                 input logic [MEMORIES-1:0] memories, input string step); /*verilator no_inline_task*/
+  int programmed_end = fuse_program_end();
+  repair_reset(1'b1);
+  if (repair_load_error || repair_fuse_used != programmed_end) begin
+    tb_error($sformatf("%s: the list parses to bit %0d with load_error %b, expected %0d", step,
+                       repair_fuse_used, repair_load_error, programmed_end));
+  end
+  for (int m = 0; m < MEMORIES; m++) begin
+    if (!memories[m]) continue;
+    if (repair_value[m] !== 38'(fuse_value_recorded(m, longint'(applied[m])))) begin
+      tb_error($sformatf("%s: memory %0d loads %s, expected %s", step, m,
+                         repair_text(repair_value[m]), repair_text(applied[m])));
+    end
+  end
+endtask
+
+// Soft repairs of the given memories by analysis and Apply
+task automatic fuse_apply_memories(input int memories[$], input string step,
+                                   output logic [MEMORIES-1:0] applied); /*verilator no_inline_task*/
+  bit used[CONTROLLERS] = '{default: 1'b0};
+  applied = '0;
+  mem_init();
+  repair_model_reset();
+  foreach (memories[i]) begin
+    int m = memories[i];
+    plan_enable[m] = 1'b1;
+    fuse_cell_fault(m, 1 + i % 4, 2 + i % 4);
+    if (i % 2 == 1) fuse_cell_fault(m, (1 << spec_row_bits(m)) - 2 - i % 4, 7 - i % 4, 0);
+    used[m/SLOTS_PER_CONTROLLER] = 1'b1;
+    applied[m] = 1'b1;
+  end
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    if (!used[c]) continue;
+    repair_configure(c);
+    repair_run(c);
+  end
+  repair_apply();
+  if (repair_unfused !== applied) begin
+    tb_error($sformatf("%s: unfused %h after Apply, expected %h", step, repair_unfused, applied));
+  end
+endtask
+
+// The specification's worst case: an empty list with a bit left at or above
+// bit 582 and below 588, so that 98 skip records fill words 0 to 18, then a
+// record without spares for every memory, whose repairs are taken out through
+// the chain after Apply. The OTP answers at latency 8 and holds ready low for
+// 4 cycles after a program, or keeps it high with +OTP_READY_HIGH.
+localparam int WORST_BOUND_DEFAULT = 5641;  // the specification's figures, latency 8 and ready low 4
+localparam int WORST_BOUND_READY_HIGH = 5321;  // and with ready kept high
+
+task automatic test_fuse_program_time_worst(); /*verilator no_inline_task*/
+  int every[$];
+  logic [MEMORIES-1:0] applied;
+  logic [37:0] values[MEMORIES];
+  int ready_low = u_otp.program_ready_high ? 0 : 4;
+  int stated = ready_low == 0 ? WORST_BOUND_READY_HIGH : WORST_BOUND_DEFAULT;
+  repair_init();
+  fuse_image_clear();
+  fuse_image_set_bit($urandom_range(587, 582), 1);
+  fuse_load_image();
+  if (repair_load_error || repair_fuse_used != 0) begin
+    tb_error($sformatf("the list parses to bit %0d with load_error %b, expected 0",
+                       repair_fuse_used, repair_load_error));
+  end
+  for (int m = 0; m < MEMORIES; m++) every.push_back(m);
+  fuse_apply_memories(every, "worst case", applied);
+
+  for (int m = 0; m < MEMORIES; m++) repair_value[m] = '0;
+  bira_write_chain();
+  repair_sync();
+  repair_check_ports("after the chain write");
+  for (int m = 0; m < MEMORIES; m++) values[m] = repair_value[m];
+
+  fuse_timed_program(8, ready_low, "worst case");
+  if (fuse_program_skips() != 98 || fuse_program_end() != 1020) begin
+    tb_error($sformatf("the worst case has %0d skip records and ends at bit %0d, expected 98 and %s",
+                       fuse_program_skips(), fuse_program_end(), "1,020"));
+  end
+  if (REPAIR_DEFAULT_TABLE && fuse_program_bound(8, ready_low) != stated) begin
+    tb_error($sformatf("the fuse model bounds the worst case by %0d cycles, the specification by %0d",
+                       fuse_program_bound(8, ready_low), stated));
+  end
+  fuse_check_loaded(values, applied, "worst case");
+endtask
+
+// Records of the given memories on a fuse that already holds a list, with
+// a leftover bit after it where asked
+task automatic fuse_program_some(input int memories[$], input bit leftover, input int latency,
+                                 input int ready_low, input string step); /*verilator no_inline_task*/
+  logic [37:0] values[MEMORIES];
+  logic [MEMORIES-1:0] applied;
+  int old_end;
+
+  repair_init();
+  fuse_image_clear();
+  void'(fuse_image_append(12, longint'(fuse_random_value(12, 15))));
+  void'(fuse_image_append(20, longint'(fuse_random_value(20, $urandom_range(15)))));
+  old_end = fuse_image_cursor();
+  if (leftover) fuse_image_set_bit(old_end + $urandom_range(40, 8), 1);
+  fuse_load_image();
+  fuse_apply_memories(memories, step, applied);
+  for (int m = 0; m < MEMORIES; m++) values[m] = repair_value[m];
+  fuse_timed_program(latency, ready_low, step);
+  if (leftover && fuse_program_skips() == 0) tb_error($sformatf("%s: no skip records", step));
+  fuse_check_loaded(values, applied, step);
+endtask
+
+// One record, at both ends of the read latency and with a long ready-low time
+task automatic test_fuse_program_time_small(); /*verilator no_inline_task*/
+  fuse_program_some('{3}, 1'b0, 1, 12, "one record, latency 1");
+  fuse_program_some('{17}, 1'b0, 8, 1, "one record, latency 8");
+endtask
+
+// An OTP that keeps i_otp_ready high after each program: records of three
+// controllers over skip records, then a single record
+task automatic test_fuse_program_time_ready_high(); /*verilator no_inline_task*/
+  fuse_program_some('{2, 9, 17, 22}, 1'b1, $urandom_range(8, 1), 0, "ready kept high");
+  fuse_program_some('{0}, 1'b0, 8, 0, "ready kept high, one record");
+endtask
+
 // DISPATCH
 task automatic run_fuse_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
@@ -1307,6 +1475,9 @@ task automatic run_fuse_test(input string name, output bit found); /*verilator n
     "fuse_analysis_busy": test_fuse_analysis_busy();
     "fuse_repair_flow": test_fuse_repair_flow();
     "fuse_request_boundary": test_fuse_request_boundary();
+    "fuse_program_time_worst": test_fuse_program_time_worst();
+    "fuse_program_time_small": test_fuse_program_time_small();
+    "fuse_program_time_ready_high": test_fuse_program_time_ready_high();
     default: found = 1'b0;
   endcase
   if (found && u_otp.error_count != 0) begin
