@@ -312,6 +312,21 @@ module shk_tb
     sched_done = 1'b1;
   end
 
+  // The pause tests use the scheduler environment, so they come after it.
+  `include "pause_tests.svh"
+
+  bit pause_go = 1'b0;
+  bit pause_found = 1'b0;
+  bit pause_done = 1'b0;
+
+  initial begin : pause_group
+    wait (pause_go);
+`ifndef SKIP_PAUSE_TESTS
+    run_pause_test(group_test, pause_found);
+`endif
+    pause_done = 1'b1;
+  end
+
   initial begin : main
     string name;
     bit found;
@@ -372,6 +387,11 @@ module shk_tb
       sched_go = 1'b1;
       wait (sched_done);
       found = sched_found;
+    end
+    if (!found) begin
+      pause_go = 1'b1;
+      wait (pause_done);
+      found = pause_found;
     end
     if (!found) tb_error($sformatf("unknown test '%s'", name));
 

@@ -933,7 +933,7 @@ function automatic int fbm_spec_width(int slot); /*verilator no_inline_task*/
   if (slot < 77) begin
     case ((slot - 17) % 20)
       0: return 277;
-      1: return 15;
+      1: return 16;
       2: return 4;
       3: return 96;
       default: return (slot - 17) % 2 == 0 ? 5 : 2;
@@ -1476,6 +1476,142 @@ task automatic test_fbm_mem_channel(); /*verilator no_inline_task*/
   tap_ir(IR_BYPASS);
 endtask
 
+// RETENTION PAUSES
+// Diagnosis across pauses, with analysis. Controller 0 runs a microcode with
+// a leading pause, a mid pause, two pauses in a row and a trailing pause, in
+// two groups, and controller 1 one with a single mid pause. Stuck cells fail
+// reads before and after the pauses, the last read before a pause fails so
+// that its entry leaves during the pause, and a retention cell fails only
+// because of the pauses in a row. Every entry must be the model's, its
+// element index counting the pauses.
+task automatic fbm_pause_setup(); /*verilator no_inline_task*/
+  bira_init();
+  plan_element[0][0] = pause_code(0, 0);
+  plan_element[0][1] = element_value(1'b0, '{OP_W0});
+  plan_element[0][2] = element_value(1'b0, '{OP_R0, OP_W1});
+  plan_element[0][3] = pause_code(4, 2);
+  plan_element[0][4] = pause_code(0, 0);
+  plan_element[0][5] = element_value(1'b1, '{OP_R1, OP_W0});
+  plan_element[0][6] = pause_code(8, 0);
+  plan_element[0][7] = element_value(1'b0, '{OP_R0});
+  plan_element[0][8] = pause_code(0, 1);
+  plan_last[0] = 8;
+  for (int m = 0; m < 4; m++) plan_enable[m] = 1'b1;
+  plan_enable[6] = 1'b1;
+  plan_group[6] = 1;
+  plan_latency2[6] = 1'b1;
+  mem_fault(0, FAULT_STUCK, 3, 9, 1);
+  mem_fault(1, FAULT_STUCK, 6, 20, 0);
+  fbm_stuck_last(2, 3);
+  // Written 1 in element 2 and read in element 5, at most 253 cycles apart
+  // without the pauses and at least 385 with them
+  mem_retention(3, 2, 5, 1, 300);
+  mem_fault(6, FAULT_STUCK, 5, 17, 1);
+
+  plan_element[1][0] = element_value(1'b1, '{OP_W1});
+  plan_element[1][1] = pause_code(15, 0);
+  plan_element[1][2] = element_value(1'b0, '{OP_R1, OP_W0, OP_R0});
+  plan_last[1] = 2;
+  plan_enable[8] = 1'b1;
+  plan_enable[9] = 1'b1;
+  plan_latency2[9] = spec_read_latency(9) == 2;
+  mem_fault(8, FAULT_STUCK, 1, 4, 0);
+  mem_fault(9, FAULT_NO_FALL, 2, 7, 0);
+  for (int c = 0; c < 2; c++) repair_configure(c);
+endtask
+
+// Gaps at the macro ports across the mid pauses of memory m, against the
+// model's gaps, which have no hold: exact on the pins, where every entry
+// register frees within the pause, and a lower bound with the buffer.
+// Adds the number of gaps checked to checked.
+task automatic fbm_pause_gaps(input int m, input bit exact, inout int checked); /*verilator no_inline_task*/
+  int c;
+  int size;
+  int earlier;
+  int later;
+  bit paused;
+  longint seen;
+  longint expected;
+  c = m / SLOTS_PER_CONTROLLER;
+  mem_model_log_size(m, size);
+  if (size != march_access_count(m)) return;
+  for (int i = 0; i + 1 < size; i++) begin
+    earlier = march_access_element(m, i);
+    later = march_access_element(m, i + 1);
+    paused = 1'b0;
+    for (int e = earlier + 1; e < later; e++) if (((plan_element[c][e] >> 1) & 7) == 0) paused = 1'b1;
+    if (!paused) continue;
+    seen = mem_access_cycle(m, i + 1) - mem_access_cycle(m, i);
+    expected = march_access_time(m, i + 1) - march_access_time(m, i);
+    checked++;
+    if (seen != expected && (exact || seen < expected)) begin
+      tb_error($sformatf(
+               "memory %0d: %0d cycles from the last access of element %0d to the first of element %0d, the model has %0d",
+               m,
+               seen,
+               earlier,
+               later,
+               expected
+               ));
+    end
+  end
+endtask
+
+task automatic fbm_pause_run(input bit target); /*verilator no_inline_task*/
+  int mask = 3'b011;
+  int total;
+  int gaps;
+  bit element_seen[CONTROLLERS][16];
+  fbm_entry_t entry;
+
+  if (target) fbm_axi_prepare();
+  fbm_pause_setup();
+  if (target) fbm_writer(32'h0010_0F80, 256, 1'b1);
+  fbm_config_write(mask, target, 0);
+  if (!target) fbm_pins_begin();
+  else fbm_clear_got();
+  fbm_start_together(mask);
+  fbm_finish_together(mask);
+  if (!target) fbm_pins_end(1'b1);
+  total = fbm_model_total(mask);
+  if (target) begin
+    fbm_expect_writer(total, 0, 1'b0, 1'b0, 1'b1, "after the runs");
+    fbm_read_buffer(fbm_base, total);
+    fbm_check_bursts(total);
+  end
+  if (fbm_compare(mask, 1'b1) != total) tb_error("entries missing");
+  fbm_expect_status(total, 0, "after the runs");
+
+  // the plan fails reads after each kind of pause, the retention cell included
+  foreach (element_seen[c, e]) element_seen[c][e] = 1'b0;
+  for (int m = 0; m < 2 * SLOTS_PER_CONTROLLER; m++) begin
+    for (int i = 0; i < march_entry_count(m); i++) begin
+      entry = fbm_model_entry(m, i);
+      element_seen[m/SLOTS_PER_CONTROLLER][int'(entry[20:17])] = 1'b1;
+    end
+  end
+  if (!element_seen[0][2] || !element_seen[0][5] || !element_seen[0][7] || !element_seen[1][2]) begin
+    tb_error("the model fails no read in some element after a pause");
+  end
+  if (march_retention_found(3) == 0) tb_error("the model's retention cell never lost its value");
+
+  gaps = 0;
+  for (int m = 0; m < 2 * SLOTS_PER_CONTROLLER; m++) begin
+    if (plan_enable[m]) fbm_pause_gaps(m, target == FBM_PINS, gaps);
+  end
+  $display("%0d entries, %0d gaps across pauses checked", total, gaps);
+  if (gaps == 0) tb_error("no gap across a pause checked");
+  ist_finish_checks();
+endtask
+
+task automatic test_fbm_pause_pins(); /*verilator no_inline_task*/
+  fbm_pause_run(FBM_PINS);
+endtask
+
+task automatic test_fbm_pause_mem(); /*verilator no_inline_task*/
+  fbm_pause_run(FBM_MEMORY);
+endtask
+
 // DISPATCH
 task automatic run_fbm_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
@@ -1500,6 +1636,8 @@ task automatic run_fbm_test(input string name, output bit found); /*verilator no
     "fbm_count_reset": test_fbm_count_reset();
     "fbm_count_written": test_fbm_count_written();
     "fbm_mem_channel": test_fbm_mem_channel();
+    "fbm_pause_pins": test_fbm_pause_pins();
+    "fbm_pause_mem": test_fbm_pause_mem();
     default: found = 1'b0;
   endcase
 endtask

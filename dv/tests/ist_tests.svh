@@ -830,6 +830,7 @@ function automatic void spec_fields(output spec_field_t fields[$]); /*verilator 
       '{"BIST_STATUS.fail", 2, 8},
       '{"BIST_STATUS.refused", 10, 1},
       '{"BIST_STATUS.analysis_busy", 11, 1},
+      '{"BIST_STATUS.pausing", 12, 1},
       '{"NODE_STATUS.fail", 0, 8},
       '{"NODE_STATUS.overrun", 8, 8},
       '{"NODE_STATUS.framing", 16, 8},
@@ -1455,6 +1456,171 @@ task automatic test_ist_build_ist0(); /*verilator no_inline_task*/
   ist_finish_checks();
 endtask
 
+// RETENTION MARCH FROM THE SEQUENCER
+// The sequencer configures controller 0 by SCAN for a retention March:
+// write ones, pause 4,096 cycles, read them and write zeros, pause 1,536
+// cycles, read the zeros. Memory 2 has a cell that loses a one and memory 3
+// one that loses a zero, each after 1,000 cycles, so only the pauses make
+// them fail. The program waits with WAITs and a WAIT_DONE and records the
+// controller and FIFO status. A second program whose WAIT_DONE times out in
+// the first pause shows the controller still busy and pausing.
+localparam int IST_PAUSE_FIRST = 4096;
+localparam int IST_PAUSE_SECOND = 1536;
+
+task automatic ist_pause_plan(); /*verilator no_inline_task*/
+  for (int m = 0; m < 4; m++) plan_enable[m] = 1'b1;
+  plan_element[0][0] = element_value(1'b0, '{OP_W1});
+  plan_element[0][1] = pause_code(0, 6);
+  plan_element[0][2] = element_value(1'b1, '{OP_R1, OP_W0});
+  plan_element[0][3] = pause_code(8, 4);
+  plan_element[0][4] = element_value(1'b0, '{OP_R0});
+  plan_last[0] = 4;
+  if (march_pause_duration(plan_element[0][1]) != IST_PAUSE_FIRST ||
+      march_pause_duration(plan_element[0][3]) != IST_PAUSE_SECOND) begin
+    tb_error("the model's pause lengths differ from the plan");
+  end
+endtask
+
+// The configuration scans and the start, with the March simulator and the
+// memory models set to match
+task automatic ist_pause_put_start(); /*verilator no_inline_task*/
+  seg_array_t wvalues;
+  int slots[$];
+  slots.push_back(ctrl_config_slot(0));
+  slots.push_back(fifo_config_slot(0));
+  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) slots.push_back(collar_config_slot(j));
+  void'(ist_put_open(slots, 1'b0));
+  wvalues = net_shift_back_values();
+  wvalues[ctrl_config_slot(0)] = ctrl_config_value(0);
+  wvalues[fifo_config_slot(0)] = 1024'(1);
+  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) wvalues[collar_config_slot(j)] = collar_config_value(j);
+  void'(ist_put_scan(wvalues, ist_flags('{ctrl_status_slot(0), fifo_status_slot(0)}), 1'b0));
+  wvalues = zero_values();
+  wvalues[ctrl_status_slot(0)] = 1024'(1) << CTRL_START;
+  void'(ist_put_access(wvalues, 1'b0));
+
+  for (int e = 0; e < 16; e++) march_set_element(0, e, plan_element[0][e]);
+  march_set_control(0, plan_last[0], plan_background[0], int'(plan_fast_row[0]), plan_xor_mask[0]);
+  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+    march_set_collar(j, int'(plan_enable[j]), plan_group[j]);
+    mem_model_latency(j, plan_latency2[j] ? 2 : 1);
+  end
+  if (march_run(0) < 0) tb_error("March simulator refused controller 0's run");
+  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) mem_model_clear_log(j);
+endtask
+
+// First and last access of memory 0 in bus cycles, and the Update-DR of the
+// start that the first access places
+task automatic ist_pause_span(output longint first, output longint last, output longint update); /*verilator no_inline_task*/
+  int size;
+  mem_model_log_size(0, size);
+  first = size > 0 ? mem_access_cycle(0, 0) - 1 : -1;
+  last = size > 0 ? mem_access_cycle(0, size - 1) - 1 : -1;
+  update = first - march_group_first(0, 0) - 2;
+endtask
+
+task automatic test_ist_pause_retention(); /*verilator no_inline_task*/
+  seg_array_t rvalues;
+  logic [1023:0] status;
+  logic [31:0] word;
+  int wait_command;
+  int status_scan;
+  int end_command;
+  int records;
+  longint first;
+  longint last;
+  longint update;
+  longint length;
+  int timeout;
+
+  mem_init();
+  ist_prepare();
+  tap_ir(IR_BYPASS);
+  ist_pause_plan();
+  mem_retention(2, 5, 6, 1, 1000);
+  mem_retention(3, 9, 3, 0, 1000);
+
+  // WAITs through most of the pauses, then a WAIT_DONE
+  ist_pause_put_start();
+  records = march_record_count(2) + march_record_count(3);
+  if (march_record_count(2) != 1 || march_record_count(3) != 1 || march_retention_found(2) != 1 ||
+      march_retention_found(3) != 1) begin
+    tb_error($sformatf("the model fails %0d and %0d reads of memories 2 and 3, expected one each",
+                       march_record_count(2), march_record_count(3)));
+  end
+  void'(ist_put_wait(3000));
+  void'(ist_put_wait(2000));
+  timeout = 2000;
+  void'(ist_put_wait_done(1, timeout));
+  status_scan = ist_put_access(zero_values(), 1'b1);
+  end_command = ist_put_end();
+  ist_run(32'h0010_0000, 32'h0011_0000);
+  ist_check_end(0, end_command, ist_recorded_words);
+  for (int m = 0; m < 4; m++) begin
+    check_accesses(m);
+    void'(mem_check_times(m, "sequencer run"));
+  end
+
+  // the run's length against the model and the program's waits
+  ist_pause_span(first, last, update);
+  length = march_group_last(0, 0) - march_group_first(0, 0);
+  $display("accesses in cycles %0d to %0d, start at %0d, sequencer done by %0d", first, last,
+           update, ist_done_cycle);
+  if (last - first != length) begin
+    tb_error($sformatf("the run spans %0d cycles, the model %0d", last - first, length));
+  end
+  if (ist_done_cycle <= last || update - ist_start_cycle > 3000) begin
+    tb_error($sformatf("sequencer started in %0d and done by %0d, March start in %0d and end in %0d",
+                       ist_start_cycle, ist_done_cycle, update, last));
+  end
+
+  // the status the program recorded after WAIT_DONE
+  ist_scan_values(status_scan, rvalues);
+  status = rvalues[ctrl_status_slot(0)];
+  if (status[CTRL_BUSY] !== 1'b0 || status[CTRL_DONE] !== 1'b1 || status[15] !== 1'b0 ||
+      ctrl_fail(status) !== 8'b0000_1100) begin
+    tb_error($sformatf("controller 0 status %h after WAIT_DONE", status[15:0]));
+  end
+  status = rvalues[fifo_status_slot(0)];
+  if (status[FIFO_HEAD_VALID] !== 1'b1 || fifo_count(status) != records ||
+      (fifo_head(status) !== 27'(march_record(2, 0)) &&
+       fifo_head(status) !== 27'(march_record(3, 0)))) begin
+    tb_error($sformatf("FIFO 0 count %0d head %s after WAIT_DONE, expected %0d records", fifo_count(
+             status), record_text(fifo_head(status)), records));
+  end
+  reg_read("BIST_STATUS", word, 0);
+  if (reg_get(word, "BIST_STATUS.busy") != 0 || reg_get(word, "BIST_STATUS.done") != 1 ||
+      reg_get(word, "BIST_STATUS.pausing") != 0 || reg_get(word, "BIST_STATUS.fail") != 8'b0000_1100) begin
+    tb_error($sformatf("BIST_STATUS[0] %h after the run", word));
+  end
+  for (int i = 0; i < records; i++) reg_write("FAILLOG_POP", reg_put("FAILLOG_POP.pop", 1), 0);
+  reg_expect("FAILLOG_HEAD", 0, 0);
+
+  // a WAIT_DONE alone times out in the first pause
+  ist_program_reset();
+  ist_pause_put_start();
+  wait_command = ist_put_wait_done(1, timeout);
+  void'(ist_put_end());
+  ist_run(32'h0012_0000, 32'h0013_0000);
+  ist_check_end(4, wait_command, 0);
+  reg_read("BIST_STATUS", word, 0);
+  if (reg_get(word, "BIST_STATUS.busy") != 1 || reg_get(word, "BIST_STATUS.pausing") != 1) begin
+    tb_error($sformatf("BIST_STATUS[0] %h in cycle %0d after the WAIT_DONE timed out", word,
+                       apb_done_cycle));
+  end
+  do begin
+    wait_cycles(200);
+    reg_read("BIST_STATUS", word, 0);
+  end while (reg_get(word, "BIST_STATUS.busy") != 0 && bus_cycle < ist_done_cycle + 20_000);
+  for (int m = 0; m < 4; m++) check_accesses(m);
+  ist_pause_span(first, last, update);
+  if (ist_done_cycle < update + timeout || ist_done_cycle > last) begin
+    tb_error($sformatf("the WAIT_DONE ended by cycle %0d, the March started in %0d and ended in %0d",
+                       ist_done_cycle, update, last));
+  end
+  ist_finish_checks();
+endtask
+
 task automatic run_ist_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
@@ -1473,6 +1639,7 @@ task automatic run_ist_test(input string name, output bit found); /*verilator no
     "ist_faillog_pop": test_ist_faillog_pop();
     "ist_unit_status": test_ist_unit_status();
     "ist_build_ist0": test_ist_build_ist0();
+    "ist_pause_retention": test_ist_pause_retention();
     default: found = 1'b0;
   endcase
 endtask

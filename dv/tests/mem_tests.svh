@@ -1028,8 +1028,8 @@ task automatic test_reset_midmarch(); /*verilator no_inline_task*/
   slots.push_back(collar_config_slot(0));
   mem_open(slots);
   mem_seg_read(ctrl_status_slot(0), status);
-  if (status[14:0] !== '0)
-    tb_error($sformatf("controller status %h after the reset", status[14:0]));
+  if (status[15:0] !== '0)
+    tb_error($sformatf("controller status %h after the reset", status[15:0]));
   slots.delete();
   mem_open(slots);
   mem_wait_ready();
@@ -1109,8 +1109,8 @@ task automatic reset_lat2_after(input int c); /*verilator no_inline_task*/
   end
   mem_open(slots);
   mem_seg_read(ctrl_status_slot(c), status);
-  if (status[14:0] !== '0) begin
-    tb_error($sformatf("controller %0d status %h after the reset", c, status[14:0]));
+  if (status[15:0] !== '0) begin
+    tb_error($sformatf("controller %0d status %h after the reset", c, status[15:0]));
   end
   mem_seg_read(fifo_status_slot(c), status);
   if (status[FIFO_HEAD_VALID] !== 1'b0 || fifo_count(status) != 0) begin
@@ -1412,6 +1412,169 @@ task automatic test_hold_lat2_all(); /*verilator no_inline_task*/
   end
 endtask
 
+// RESETS IN A RETENTION PAUSE
+// Controller 0 writes ones to memories 0 to 3, pauses 4,096 cycles and reads
+// them back. The pause outlasts the scans that follow a reset. Cycles here
+// are the testbench's bus cycles, in which the memory models' access cycles
+// are one higher.
+localparam int MEM_PAUSE_LENGTH = 4096;
+
+task automatic mem_pause_plan(); /*verilator no_inline_task*/
+  mem_init();
+  for (int m = 0; m < 4; m++) plan_enable[m] = 1'b1;
+  plan_element[0][0] = element_value(1'b0, '{OP_W0});
+  plan_element[0][1] = element_value(1'b0, '{OP_R0, OP_W1});
+  plan_element[0][2] = pause_code(0, 6);
+  plan_element[0][3] = element_value(1'b1, '{OP_R1});
+  plan_last[0] = 3;
+  if (march_pause_duration(plan_element[0][2]) != MEM_PAUSE_LENGTH) begin
+    tb_error($sformatf("the model gives the pause %0d cycles",
+                       march_pause_duration(plan_element[0][2])));
+  end
+  mem_configure(0);
+endtask
+
+// BIST_STATUS[0] read with its access phase in the given cycle
+task automatic mem_pause_status_at(input longint cycle, input bit busy, input bit pausing,
+                               input string when); /*verilator no_inline_task*/
+  logic [31:0] word;
+  logic slverr;
+  apb_transfer(1'b0, reg_addr("BIST_STATUS", 0), '0, cycle, word, slverr);
+  if (slverr !== 1'b0 || reg_get(word, "BIST_STATUS.busy") != busy ||
+      reg_get(word, "BIST_STATUS.pausing") != pausing || reg_get(word, "BIST_STATUS.done") != 0) begin
+    tb_error($sformatf("%s (cycle %0d): BIST_STATUS[0] %h, pslverr %b, expected busy %0d pausing %0d",
+                       when, cycle, word, slverr, busy, pausing));
+  end
+endtask
+
+// Starts the run and returns in its pause, with the bus cycle of the last
+// access before it
+task automatic mem_pause_enter(output longint last_access); /*verilator no_inline_task*/
+  int written;
+  int size;
+  int waited;
+  written = 3 * mem_depth(0);
+  mem_start(0);
+  waited = 0;
+  do begin
+    @(negedge clk);
+    mem_model_log_size(0, size);
+    waited++;
+  end while (size < written && waited < 20_000);
+  if (size != written) tb_error($sformatf("memory 0 made %0d accesses before the pause, expected %0d",
+                                         size, written));
+  last_access = mem_access_cycle(0, written - 1) - 1;
+  $display("last access before the pause in cycle %0d", last_access);
+  mem_pause_status_at(last_access + 20, 1'b1, 1'b1, "in the pause");
+endtask
+
+// i_rst_n in the pause ends the run. BIST_STATUS and the fuse load are read
+// over APB, and the controller segments scanned, from the first cycle after
+// the reset. No memory is accessed at the end of the pause, and a new run
+// starts once the load has ended.
+task automatic test_mem_pause_reset(); /*verilator no_inline_task*/
+  longint last_access;
+  longint release_cycle;
+  logic [31:0] word;
+  logic [1023:0] value;
+  int size;
+  int none[$];
+
+  mem_pause_plan();
+  mem_pause_enter(last_access);
+  wait_until_cycle(last_access + MEM_PAUSE_LENGTH / 2);
+  sys_reset(3);
+  release_cycle = bus_cycle;  // the cycle before the first with i_rst_n high
+  for (int m = 0; m < 4; m++) mem_model_clear_log(m);
+  fork
+    begin
+      @(negedge clk);
+      if (o_mem_ready !== '0) tb_error($sformatf("o_mem_ready %b as the load starts", o_mem_ready));
+    end
+    begin
+      reg_read("BIST_STATUS", word, 0);
+      if (word !== '0 || apb_done_cycle > release_cycle + 2) begin
+        tb_error($sformatf("BIST_STATUS[0] %h in cycle %0d, i_rst_n rose in cycle %0d", word,
+                           apb_done_cycle, release_cycle + 1));
+      end
+      reg_read("FUSE_STATUS", word);
+      if (reg_get(word, "FUSE_STATUS.load_busy") != 1 || reg_get(word, "FUSE_STATUS.load_done") != 0)
+        tb_error($sformatf("FUSE_STATUS %h after the reset, expected the load running", word));
+    end
+    mem_open('{ctrl_config_slot(0), ctrl_status_slot(0), fifo_status_slot(0)});
+  join
+  mem_seg_read(ctrl_status_slot(0), value);
+  if (value[15:0] !== '0) tb_error($sformatf("controller status %h after the reset", value[15:0]));
+  mem_seg_read(fifo_status_slot(0), value);
+  if (value[FIFO_HEAD_VALID] !== 1'b0 || fifo_count(value) != 0) begin
+    tb_error($sformatf("FIFO 0 holds %0d records after the reset", fifo_count(value)));
+  end
+  mem_seg_read(ctrl_config_slot(0), value);
+  if (value !== seg_reset_value(ctrl_config_slot(0))) begin
+    tb_error("controller 0 configuration not at its reset value after the reset");
+  end
+  mem_open(none);
+
+  // the pause's end passes without an access
+  wait_until_cycle(last_access + MEM_PAUSE_LENGTH + 20);
+  for (int m = 0; m < 4; m++) begin
+    mem_model_log_size(m, size);
+    if (size != 0) tb_error($sformatf("memory %0d accessed %0d times after the reset", m, size));
+  end
+  reg_read("BIST_STATUS", word, 0);
+  if (word !== '0) tb_error($sformatf("BIST_STATUS[0] %h after the pause's end", word));
+  mem_wait_ready();
+  reg_read("FUSE_STATUS", word);
+  if (reg_get(word, "FUSE_STATUS.load_done") != 1) tb_error($sformatf("FUSE_STATUS %h", word));
+
+  // a new run with its pause, timed against the model
+  mem_pause_plan();
+  mem_run(0, 1'b0);
+  for (int m = 0; m < 4; m++) void'(mem_check_times(m, "after i_rst_n"));
+endtask
+
+// i_trst_n in the pause leaves it alone. BIST_STATUS is read from the first
+// cycle after i_trst_n rises while a status scan starts, the pause ends at
+// its stated cycle, and the run completes.
+task automatic test_mem_pause_trst(); /*verilator no_inline_task*/
+  longint last_access;
+  longint first_after;
+  logic [31:0] word;
+  logic slverr;
+  logic [1023:0] value;
+
+  mem_pause_plan();
+  mem_pause_enter(last_access);
+  wait_until_cycle(last_access + 200);
+  tap_trst(3);
+  fork
+    begin
+      apb_transfer(1'b0, reg_addr("BIST_STATUS", 0), '0, -1, word, slverr);
+      if (reg_get(word, "BIST_STATUS.busy") != 1 || reg_get(word, "BIST_STATUS.pausing") != 1) begin
+        tb_error($sformatf("BIST_STATUS[0] %h in cycle %0d after i_trst_n", word, apb_done_cycle));
+      end
+    end
+    mem_open('{ctrl_status_slot(0), fifo_status_slot(0)});
+  join
+  mem_seg_read(ctrl_status_slot(0), value);
+  if (value[CTRL_BUSY] !== 1'b1 || value[15] !== 1'b1) begin
+    tb_error($sformatf("controller status %h in the pause after i_trst_n", value[15:0]));
+  end
+
+  // the pause's last cycle, and the one after the first access that follows
+  // it, as near as the APB driver places two reads
+  mem_pause_status_at(last_access + MEM_PAUSE_LENGTH, 1'b1, 1'b1, "last cycle of the pause");
+  mem_pause_status_at(last_access + MEM_PAUSE_LENGTH + 3, 1'b1, 1'b0, "after the pause");
+  mem_drain(0);
+  mem_check_run(0, 1'b0);
+  first_after = mem_access_cycle(0, 3 * mem_depth(0)) - 1;
+  if (first_after != last_access + MEM_PAUSE_LENGTH + 1) begin
+    tb_error($sformatf("first access after the pause in cycle %0d, expected %0d", first_after,
+                       last_access + MEM_PAUSE_LENGTH + 1));
+  end
+  for (int m = 0; m < 4; m++) void'(mem_check_times(m, "after i_trst_n"));
+endtask
+
 // DISPATCH
 task automatic run_mem_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
@@ -1433,6 +1596,8 @@ task automatic run_mem_test(input string name, output bit found); /*verilator no
     "mem_reset_lat2_faults": test_reset_lat2_faults();
     "mem_hold_lat2_all": test_hold_lat2_all();
     "mem_default_table": test_default_table();
+    "mem_pause_reset": test_mem_pause_reset();
+    "mem_pause_reset_trst": test_mem_pause_trst();
     default: found = 1'b0;
   endcase
 endtask

@@ -634,7 +634,7 @@ task automatic test_sched_cancel(); /*verilator no_inline_task*/
   wait_cycles(20);
   seg_read(ctrl_status_slot(1), status);
   if (status[CTRL_REFUSED] !== 1'b1 || status[CTRL_BUSY] !== 1'b0) begin
-    tb_error($sformatf("controller 1 status %h after an oversize start", status[14:0]));
+    tb_error($sformatf("controller 1 status %h after an oversize start", status[15:0]));
   end
   net_close();
   expected.refused = 4'(sched_refused_mask());
@@ -1522,6 +1522,220 @@ task automatic test_sched_paused(); /*verilator no_inline_task*/
   $display("controller 0 group 1 paused %0d cycles before its first access", pause);
 endtask
 
+// RETENTION PAUSES
+// The model plans each group from its controller's microcode, a pause moving
+// every later access and the request for the next group by its length. The
+// first and last access of every group at the ports must be the model's.
+function automatic int sched_group_depth(int c, int g); /*verilator no_inline_task*/
+  int depth;
+  depth = 0;
+  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+    int m = SLOTS_PER_CONTROLLER * c + j;
+    if (plan_enable[m] && plan_group[m] == g && mem_depth(m) > depth) depth = mem_depth(m);
+  end
+  return depth;
+endfunction
+
+// Cycles from a group's grant to its first access
+function automatic longint sched_first_offset(int c, int depth); /*verilator no_inline_task*/
+  for (int e = 0; e <= plan_last[c]; e++) begin
+    if (((plan_element[c][e] >> 1) & 7) != 0) return sched_element_start(c, depth, e);
+  end
+  return -1;
+endfunction
+
+int sp_jobs[CONTROLLERS][8];
+
+// The first group of the lowest started controller is granted in cycle
+// u + 11, which places the Update-DR.
+task automatic sched_compare_timed(string label, logic [2:0] started); /*verilator no_inline_task*/
+  int first_controller;
+  int first_group;
+  int errors;
+  longint update;
+  longint expected_first;
+  longint expected_last;
+
+  first_controller = -1;
+  first_group = -1;
+  for (int c = CONTROLLERS - 1; c >= 0; c--) begin
+    if (!started[c]) continue;
+    for (int g = 7; g >= 0; g--) begin
+      if (!sm_collar_used(c, g)) continue;
+      first_controller = c;
+      first_group = g;
+    end
+  end
+  if (first_controller < 0 || sm_first[first_controller][first_group] < 0) begin
+    tb_error($sformatf("%s: no access of the first group seen", label));
+    return;
+  end
+  update = sm_first[first_controller][first_group] -
+      sched_first_offset(first_controller, sched_group_depth(first_controller, first_group)) - 11;
+  sched_check_update(label, update);
+
+  sched_model_sync();
+  sched_plan_clear();
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    for (int g = 0; g < 8; g++) sp_jobs[c][g] = -1;
+    if (!started[c]) continue;
+    sched_plan_request(c, update + 10);
+    for (int g = 0; g < 8; g++) begin
+      if (!sm_collar_used(c, g)) continue;
+      sp_jobs[c][g] = sched_plan_group(c, sched_group_weight(c, g), sched_group_depth(c, g));
+      if (sp_jobs[c][g] < 0) tb_error($sformatf("%s: the model refused controller %0d", label, c));
+    end
+  end
+  void'(sched_plan_run(bus_cycle + 10));
+
+  errors = 0;
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    for (int g = 0; g < 8; g++) begin
+      if (sp_jobs[c][g] < 0) continue;
+      expected_first = sched_first_access(c, sp_jobs[c][g]);
+      expected_last  = sched_last_access(c, sp_jobs[c][g]);
+      $display("%s: controller %0d group %0d weight %0d, request %0d, grant %0d, accesses %0d to %0d, seen %0d to %0d",
+               label, c, g, sched_group_weight(c, g), sched_request_cycle(c, sp_jobs[c][g]),
+               sched_grant_cycle(c, sp_jobs[c][g]), expected_first, expected_last, sm_first[c][g],
+               sm_last[c][g]);
+      // the March simulator's own timing of the group, from its grant
+      if (expected_first - sched_grant_cycle(c, sp_jobs[c][g]) != march_group_first(c, g) ||
+          expected_last - sched_grant_cycle(c, sp_jobs[c][g]) != march_group_last(c, g)) begin
+        tb_error($sformatf(
+                 "%s: controller %0d group %0d, the scheduler model has accesses %0d to %0d after the grant, the March simulator %0d to %0d",
+                 label,
+                 c,
+                 g,
+                 expected_first - sched_grant_cycle(
+                     c, sp_jobs[c][g]
+                 ),
+                 expected_last - sched_grant_cycle(
+                     c, sp_jobs[c][g]
+                 ),
+                 march_group_first(
+                     c, g
+                 ),
+                 march_group_last(
+                     c, g
+                 )
+                 ));
+      end
+      if (sm_first[c][g] != expected_first || sm_last[c][g] != expected_last) begin
+        errors++;
+        tb_error($sformatf(
+                 "%s: controller %0d group %0d accessed in cycles %0d to %0d, the model has %0d to %0d",
+                 label,
+                 c,
+                 g,
+                 sm_first[c][g],
+                 sm_last[c][g],
+                 expected_first,
+                 expected_last
+                 ));
+      end
+    end
+  end
+  if (sched_max_total() > sc_budget) begin
+    tb_error($sformatf("%s: the model's total reached %0d, budget %0d", label, sched_max_total(),
+                       sc_budget));
+  end
+  sched_monitor_weight(label);
+  sched_check_polls(label);
+  sched_expect_apb(sched_idle_state(), {label, ", at the end"});
+endtask
+
+// A MID PAUSE KEEPS ITS WEIGHT
+// Controller 0's group 0 (6 of 10) pauses between its access elements, once
+// alone and once with two pauses in a row. Controller 1's group (6) waits
+// through both and is granted at the release after the group's last access,
+// and controller 2's light group waits behind it. Controller 1 begins with a
+// leading pause, through which it holds its weight.
+task automatic test_sched_pause_mid(); /*verilator no_inline_task*/
+  longint release_cycle;
+  sched_prepare();
+  mem_init();
+  sched_collar(0, 0, 3);
+  sched_collar(1, 0, 3);
+  sched_collar(2, 1, 4);
+  sched_collar(8, 0, 6);
+  sched_collar(16, 0, 2);
+  plan_element[0][0] = element_value(1'b0, '{OP_W0});
+  plan_element[0][1] = pause_code(5, 1);
+  plan_element[0][2] = element_value(1'b0, '{OP_R0, OP_W1});
+  plan_element[0][3] = pause_code(0, 0);
+  plan_element[0][4] = pause_code(2, 0) | 1;
+  plan_element[0][5] = element_value(1'b1, '{OP_R1});
+  plan_last[0] = 5;
+  plan_element[1][0] = pause_code(1, 2);
+  plan_element[1][1] = element_value(1'b0, '{OP_W1});
+  plan_element[1][2] = element_value(1'b1, '{OP_R1, OP_W0});
+  plan_element[1][3] = element_value(1'b0, '{OP_R0});
+  plan_last[1] = 3;
+  for (int c = 0; c < CONTROLLERS; c++) mem_configure(c);
+  sc_budget = 10;
+  sc_enable = 1'b1;
+  sched_configure();
+  sched_start(4'b0111);
+  sched_finish(1'b0);
+  sched_compare_timed("mid pause", 3'b111);
+
+  // the scenario as the model plans it
+  release_cycle = sched_last_access(0, sp_jobs[0][0]) + 2;
+  if (sched_grant_cycle(1, sp_jobs[1][0]) != release_cycle ||
+      sched_grant_cycle(2, sp_jobs[2][0]) <= release_cycle) begin
+    tb_error($sformatf("mid pause: the model grants controllers 1 and 2 in %0d and %0d, not after the release in %0d",
+                       sched_grant_cycle(1, sp_jobs[1][0]), sched_grant_cycle(2, sp_jobs[2][0]),
+                       release_cycle));
+  end
+endtask
+
+// A TRAILING PAUSE HOLDS NO WEIGHT
+// Controller 0's groups end with a pause of 160 cycles. Controller 1's
+// group (5 of 8) waits for controller 0's group 0 (5) and is granted at its
+// release, two cycles after its last access and inside the trailing pause.
+// Controller 0's group 1 (3) is requested once the pause has ended, and fits
+// beside controller 1's group.
+task automatic test_sched_pause_trail(); /*verilator no_inline_task*/
+  longint last_access;
+  longint length;
+  sched_prepare();
+  mem_init();
+  sched_collar(0, 0, 3);
+  sched_collar(1, 0, 2);
+  sched_collar(2, 1, 3);
+  sched_collar(8, 0, 5);
+  plan_element[0][0] = element_value(1'b0, '{OP_W0});
+  plan_element[0][1] = element_value(1'b1, '{OP_R0});
+  plan_element[0][2] = pause_code(4, 1);
+  plan_last[0] = 2;
+  for (int c = 0; c < 2; c++) mem_configure(c);
+  sc_budget = 8;
+  sc_enable = 1'b1;
+  sched_configure();
+  sched_start(4'b0011);
+  sched_finish(1'b0);
+  sched_compare_timed("trailing pause", 3'b011);
+
+  // the scenario as the model plans it
+  last_access = sched_last_access(0, sp_jobs[0][0]);
+  length = sched_pause_cycles(plan_element[0][2]);
+  if (length != 160 || sched_grant_cycle(1, sp_jobs[1][0]) != last_access + 2 ||
+      sched_request_cycle(0, sp_jobs[0][1]) != last_access + length + 1 ||
+      sched_grant_cycle(0, sp_jobs[0][1]) != last_access + length + 2) begin
+    tb_error($sformatf(
+             "trailing pause: last access %0d, pause %0d, the model grants controller 1 in %0d and requests group 1 in %0d",
+             last_access,
+             length,
+             sched_grant_cycle(
+                 1, sp_jobs[1][0]
+             ),
+             sched_request_cycle(
+                 0, sp_jobs[0][1]
+             )
+             ));
+  end
+endtask
+
 // DISPATCH
 task automatic run_sched_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
@@ -1538,6 +1752,8 @@ task automatic run_sched_test(input string name, output bit found); /*verilator 
     "sched_start_twice": test_sched_start_twice();
     "sched_paused": test_sched_paused();
     "sched_release": test_sched_release();
+    "sched_pause_mid": test_sched_pause_mid();
+    "sched_pause_trail": test_sched_pause_trail();
     default: found = 1'b0;
   endcase
 endtask
