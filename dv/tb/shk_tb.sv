@@ -228,6 +228,7 @@ module shk_tb
   `include "auth_env.svh"
   `include "seg_env.svh"
   `include "fbm_env.svh"
+  `include "reset_env.svh"
 
   // TESTS
   `include "setup_tests.svh"
@@ -247,6 +248,7 @@ module shk_tb
   // The scheduler environment reads the memory tests' plan, so it comes after them.
   `include "sched_env.svh"
   `include "sched_tests.svh"
+  `include "reset_tests.svh"
 
   // TEST GROUPS IN INITIAL BLOCKS OF THEIR OWN
   // The second simulator builds each initial block as one function, and the main one
@@ -359,6 +361,9 @@ module shk_tb
 `endif
 `ifndef SKIP_GATE_TESTS
     if (!found) run_gate_test(name, found);
+`endif
+`ifndef SKIP_RESET_TESTS
+    if (!found) run_reset_test(name, found);
 `endif
     if (!found) run_fbm_smoke_test(name, found);
     if (!found) run_sched_bringup_test(name, found);

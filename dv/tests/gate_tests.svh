@@ -2,8 +2,6 @@
 // through its ports only.
 
 // RESET FROM X
-localparam int GATE_RESET_CYCLES = 16;
-
 int gate_checked_bits = 0;
 
 // Each bit must be 0 or 1. Ports of one bit are named without an index.
@@ -45,15 +43,33 @@ task automatic gate_check_outputs(input int cycle); /*verilator no_inline_task*/
 endtask
 
 // The testbench holds i_rst_n low from power-up for ten cycles before any test
-// starts, so the design comes out of reset from unknown register values. This
-// test then samples the control outputs on every falling edge.
-task automatic test_gate_reset_x(); /*verilator no_inline_task*/
-  for (int cycle = 0; cycle < GATE_RESET_CYCLES; cycle++) begin
-    @(negedge clk);
-    gate_check_outputs(cycle);
+// starts, so the design comes out of reset from unknown register values. The
+// reset watch checks every output against the reset table from power-up, the
+// rows gated by i_rst_n itself already before the first clock edge.
+localparam int GATE_POWER_UP_CYCLES = 10;
+
+initial begin : gate_power_up
+  string name;
+  if ($value$plusargs("TEST=%s", name) && name == "gate_reset_x") begin
+    reset_step = "the reset from power-up";
+    reset_watch_on = 1'b1;
+    #1;
+    reset_check_any_cycle("power-up, before the first clock edge");
+    reset_any_cycles++;
   end
-  $display("checked %0d output bits over %0d cycles after reset", gate_checked_bits,
-           GATE_RESET_CYCLES);
+end
+
+task automatic test_gate_reset_x(); /*verilator no_inline_task*/
+  while (reset_window_open) @(negedge clk);
+  reset_watch_on = 1'b0;
+  if (reset_any_cycles != 1 || reset_low_cycles != GATE_POWER_UP_CYCLES ||
+      reset_after_cycles != RESET_WINDOW + 1) begin
+    tb_error($sformatf("%0d, %0d and %0d cycles checked, expected 1, %0d and %0d",
+                       reset_any_cycles, reset_low_cycles, reset_after_cycles,
+                       GATE_POWER_UP_CYCLES, RESET_WINDOW + 1));
+  end
+  $display("checked %0d output bits in %0d cycles of reset and %0d after it", reset_checked_bits,
+           reset_low_cycles, reset_after_cycles);
 endtask
 
 // FUSE IMAGE AND CHAIN
@@ -192,53 +208,15 @@ int gate_reset_cycles = 0;
 bit gate_ready_watch = 1'b0;
 logic [NUM_MEMS-1:0] gate_ready_seen;
 
-function automatic void gate_check_low(input string name, input logic [63:0] value,
-                                       input int width, input int cycle); /*verilator no_inline_task*/
-  for (int i = 0; i < width; i++) begin
-    if (value[i] !== 1'b0) begin
-      tb_error($sformatf("%s is %b in cycle %0d after reset, expected 0 in reset", width > 1 ?
-                         $sformatf("%s[%0d]", name, i) : name, value[i], cycle));
-    end
-  end
-endfunction
-
-// Outputs that the specification gives while i_rst_n is low, checked from the
-// first rising edge that samples it. The return registers are cleared, so
-// neither pin pair carries a word.
-task automatic gate_check_in_reset(input int cycle); /*verilator no_inline_task*/
-  gate_check_low("o_apb_pready", 64'(o_apb_pready), 1, cycle);
-  gate_check_low("o_axi_arvalid", 64'(o_axi_arvalid), 1, cycle);
-  gate_check_low("o_axi_awvalid", 64'(o_axi_awvalid), 1, cycle);
-  gate_check_low("o_axi_wvalid", 64'(o_axi_wvalid), 1, cycle);
-  gate_check_low("o_axi_rready", 64'(o_axi_rready), 1, cycle);
-  gate_check_low("o_axi_bready", 64'(o_axi_bready), 1, cycle);
-  gate_check_low("o_core_scan_en", 64'(o_core_scan_en), NUM_NODES, cycle);
-  gate_check_low("o_core_shift_en", 64'(o_core_shift_en), NUM_NODES, cycle);
-  gate_check_low("o_core_capture_req", 64'(o_core_capture_req), NUM_NODES, cycle);
-  for (int n = 0; n < NUM_NODES; n++) begin
-    gate_check_low($sformatf("o_core_scan_in[%0d]", n), 64'(o_core_scan_in[n]), CHANNELS, cycle);
-  end
-  gate_check_low("o_mem_ce", 64'(o_mem_ce), NUM_MEMS, cycle);
-  gate_check_low("o_mem_ready", 64'(o_mem_ready), NUM_MEMS, cycle);
-  gate_check_low("o_otp_req", 64'(o_otp_req), 1, cycle);
-  gate_check_low("o_auth_nonce_req", 64'(o_auth_nonce_req), 1, cycle);
-  gate_check_low("o_tbus_valid", 64'(o_tbus_valid), 1, cycle);
-  gate_check_low("o_tbus1_valid", 64'(o_tbus1_valid), 1, cycle);
-  gate_check_low("o_tbus1_data", 64'(o_tbus1_data), BUS_WIDTH, cycle);
-endtask
-
-// Every control output known on each falling edge while the watch is on, and
-// at its reset value while i_rst_n is low and has been sampled low
+// Every control output known on each falling edge while the watch is on. The
+// reset watch checks the values of the reset table.
 initial begin : gate_watch
   forever begin
     wait (gate_watch_on);
     @(negedge clk);
     if (!gate_watch_on) continue;
     gate_check_outputs(gate_watch_cycle);
-    if (i_rst_n === 1'b0 && reset_before) begin
-      gate_check_in_reset(gate_watch_cycle);
-      gate_reset_cycles++;
-    end
+    if (i_rst_n === 1'b0 && reset_before) gate_reset_cycles++;
     gate_watch_cycle++;
   end
 end
@@ -274,27 +252,6 @@ function automatic logic [31:0] gate_build_value(); /*verilator no_inline_task*/
       reg_put("BUILD.auth_en", 32'(AUTH_EN)) | reg_put("BUILD.fbm_en", 32'(FBM_EN)) |
       reg_put("BUILD.sched_en", 32'(SCHED_EN)) | reg_put("BUILD.segments", 32'(BUS_SEGMENTS == 2)) |
       reg_put("BUILD.latency", 32'(spec_latency(0)));
-endfunction
-
-// Outputs in the first cycle after the reset. No OTP word can have returned
-// by then, so every shadow register still holds 0.
-function automatic void gate_check_first_cycle(); /*verilator no_inline_task*/
-  string step = "first cycle after the reset";
-  if (o_tdo_en !== 1'b0) tb_error($sformatf("%s: o_tdo_en %b in Test-Logic-Reset", step, o_tdo_en));
-  if (o_mem_ready !== '0) begin
-    tb_error($sformatf("%s: o_mem_ready %h during the load", step, o_mem_ready));
-  end
-  if (o_tbus_valid !== 1'b0 || o_tbus1_valid !== 1'b0 || o_tbus1_data !== '0) begin
-    tb_error($sformatf("%s: o_tbus_valid %b, o_tbus1_valid %b, o_tbus1_data %h", step, o_tbus_valid,
-                       o_tbus1_valid, o_tbus1_data));
-  end
-  if (o_axi_arvalid !== 1'b0 || o_axi_awvalid !== 1'b0) begin
-    tb_error($sformatf("%s: o_axi_arvalid %b, o_axi_awvalid %b", step, o_axi_arvalid,
-                       o_axi_awvalid));
-  end
-  if (o_mem_row_en !== '0 || o_mem_io_en !== '0) begin
-    tb_error($sformatf("%s: o_mem_row_en %h, o_mem_io_en %h", step, o_mem_row_en, o_mem_io_en));
-  end
 endfunction
 
 task automatic test_gate_reset_traffic(); /*verilator no_inline_task*/
@@ -367,6 +324,13 @@ task automatic test_gate_reset_traffic(); /*verilator no_inline_task*/
   gate_watch_cycle = 0;
   gate_reset_cycles = 0;
   gate_watch_on = 1'b1;
+  reset_step = "i_rst_n in mid-traffic";
+  reset_low_cycles = 0;
+  reset_any_cycles = 0;
+  reset_after_cycles = 0;
+  reset_ist_started = 1'b0;
+  reset_irq_enabled = 1'b0;
+  reset_watch_on = 1'b1;
   i_tms = 1'b0;
   fork
     sys_reset(GATE_RESET_HOLD);
@@ -400,11 +364,17 @@ task automatic test_gate_reset_traffic(); /*verilator no_inline_task*/
       tap_rise_next();
       setup_check_idcode("IDCODE from the first cycle after the reset");
     end
-    begin
-      wait_until_cycle(release_cycle + 2);
-      gate_check_first_cycle();
-    end
   join
+
+  // the table's values up to cycle RESET_WINDOW after the reset
+  while (reset_window_open) @(negedge clk);
+  reset_watch_on = 1'b0;
+  if (reset_any_cycles != 1 || reset_low_cycles != GATE_RESET_HOLD - 1 ||
+      reset_after_cycles != RESET_WINDOW + 1) begin
+    tb_error($sformatf("%0d, %0d and %0d cycles checked against the reset table, %s %0d and %0d",
+                       reset_any_cycles, reset_low_cycles, reset_after_cycles, "expected 1,",
+                       GATE_RESET_HOLD - 1, RESET_WINDOW + 1));
+  end
 
   // the load ends with the C decoder's content
   mem_wait_ready();
