@@ -683,8 +683,9 @@ the lock state nor a running fuse load. If the repair-chain SIB was open,
 its closing restarts the fuse load (see Locks). This is a change from release
 1.0, where the shadow registers were left as the interrupted scan had shifted
 them. ``i_trst_n`` is synchronized in ``clk`` by two flops, so the
-TAP leaves reset two to three cycles after ``i_trst_n`` rises. TCK edges are
-ignored while the synchronized TAP reset is low.
+synchronized TAP reset falls two to three cycles after ``i_trst_n`` falls,
+and the TAP leaves reset two to three cycles after ``i_trst_n`` rises. TCK
+edges are ignored while the synchronized TAP reset is low.
 
 Entering Test-Logic-Reset by TMS has the same effect as ``i_trst_n``.
 
@@ -715,8 +716,12 @@ behave as follows. Every output not named here is unaffected by ``i_trst_n``.
    * - ``o_mem_ready``, ``o_mem_row_en``, ``o_mem_row``, ``o_mem_io_en``,
        ``o_mem_io``, ``o_otp_req``, ``o_otp_addr``
      - Unaffected, unless the repair-chain SIB was open. Its closing then
-       restarts the fuse load in the next cycle, and these outputs behave as
-       from cycle 0 of the power-on load.
+       restarts the fuse load in the next cycle. ``o_mem_ready``,
+       ``o_otp_req`` and ``o_otp_addr`` then behave as from cycle 0 of the
+       power-on load. The repair outputs keep the values that the
+       interrupted scan left until the restarted load shifts the chain, and
+       when ``o_mem_ready`` rises they hold the memory's newest good record,
+       or 0 without one.
      - As while it is low
 
 ``o_tdo_en`` and ``o_tdo`` take these values while the TCK pin is low, by
