@@ -573,3 +573,61 @@ and the whole plan. The plan already holds every fix below.
        ``fuse_request_boundary`` (reset, TRST and a change of master while a
        decided request waits), the relock and TRST tests during a load, the
        lock and repair-chain proofs unchanged
+
+Review of the March pause
+-------------------------
+
+The plan for the pause element was reviewed once before the work, by one
+reader with the requirements and the whole plan. The plan already holds every
+fix below. The reader also took the plan's "last-element flag" for a 17th bit
+of each element that a pause code would have to share. The format has no
+such flag, because the last element's index is a field of its own, so only
+the plan's wording changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 32 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+   * - R1
+     - medium
+     - A microcode of pauses only, on a controller with two groups and the
+       scheduler on. Group 0 is granted and issues no access, so its weight
+       is never released, because the release comes at a group's last
+       access. The controller's next request then either overwrites a stored
+       weight that stays in the running total until reset, or waits for
+       ever with every request behind it queued.
+     - A start with no access element from element 0 to ``last`` is refused
+       at the start check the released way (``refused`` set, nothing else
+       changes), and the specification lists the reason with the others.
+     - ``pause_refusal`` (a pause-only microcode and one whose access
+       elements all lie past ``last``, with the scheduler on: refused, total
+       unchanged, no access, then a normal run)
+   * - R2
+     - low
+     - The plan gave March C-'s longest write-to-read gap as about ``2 N``.
+       It is about ``4 N`` (the ``w0`` of ⇑(r1,w0) at address 0 and the
+       ``r0`` of ⇓(r0,w1) at the same address), and across a pause the gap
+       is ``D`` plus up to about ``3 N`` by the address orders. A test with
+       ``T`` between ``2 N`` and ``4 N`` would see March C- find the cell,
+       and a "short" pause just below ``T`` would still find it.
+     - The plan states ``4 N``. The retention tests take ``T >= 8 N``, a
+       finding pause of ``D >= T`` and a short pause of at most ``T - 3 N``
+       less the stated cycles, checked with the C model's access times.
+     - ``pause_retention`` (``T`` = 1,024 at ``N`` = 64, the C model's
+       longest gaps asserted: March C- 253, the short pause 958, the finding
+       pause at least 1,121)
+   * - R3
+     - low
+     - The plan budgeted 300 cells. A 25-bit counter per controller, of
+       which the address index register gives only 10 to 14 bits, its end
+       detect, the code decode and control come to about 400 to 500.
+     - The budget is 500 cells for the three controllers, about
+       0.006 mm², within the 0.019 mm² that release 1.3 leaves below its
+       area aim.
+     - ``make synth`` (the controllers' cells against release 1.3),
+       ``make pnr`` (logic area at most 1.61 mm²)
