@@ -89,6 +89,11 @@ line is gone.
    "M058", "rep", "rtl/shk_rep_otp.sv:110", "read_is_next = read_addr_r == following;", "read_is_next = read_addr_r != following;", "fuse_load_timing", "killed"
    "M059", "auth", "rtl/shk_auth.sv:55", "assign field_load = i_scan.capture || i_scan.shift;", "assign field_load = i_scan.capture && i_scan.shift;", "auth_unlock", "killed"
    "M060", "auth", "rtl/shk_auth.sv:60", "| ({AUTH_BLOCK_W{i_scan.shift}} & {i_scan.tdi, field_r[AUTH_BLOCK_W-1:1]});", "& ({AUTH_BLOCK_W{i_scan.shift}} & {i_scan.tdi, field_r[AUTH_BLOCK_W-1:1]});", "auth_unlock", "killed"
+   "M061", "mbc", "rtl/shk_mbc_pause.sv:98", "if (!started_r) begin", "if (!(!started_r)) begin", "proof", "equivalent"
+   "M062", "mbc", "rtl/shk_mbc.sv:362", "pause_element = (state_r == ST_RUN) && (element.count == '0);", "pause_element = (state_r == ST_RUN) && (element.count != '0);", "pause_boundaries", "killed"
+   "M063", "mbc", "rtl/shk_mbc.sv:369", "index_step = count_down ? (index_r - 1'b1) : (index_r + 1'b1);", "index_step = count_down ? (index_r - 1'b1) : (index_r - 1'b1);", "pause_duration", "killed"
+   "M064", "mbc", "rtl/shk_mbc.sv:377", "assign up_to_last = ELEMENTS_ALL >> (ELEMENT_INDEX_W'(NUM_ELEMENTS - 1) - cfg.last);", "assign up_to_last = ELEMENTS_ALL >> (ELEMENT_INDEX_W'(NUM_ELEMENTS + 1) - cfg.last);", "pause_refusal", "killed"
+   "M065", "tap", "rtl/shk_tap.sv:254", "assign tdo_d = tdo_en_d & tdo_bit;", "assign tdo_d = tdo_en_d | tdo_bit;", "reset_trst", "killed"
 
 Checkers on planted bugs
 ------------------------
