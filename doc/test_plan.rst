@@ -48,6 +48,35 @@ Tests
        cycle, a pause across an address-direction change),
        ``mem_reset_lat2_faults`` (resets with latency-2 failing reads in
        flight and during a pause), ``mem_default_table``
+   * - March pause
+     - ``pause_duration`` (pauses of mantissa 0 and 15 at exponents 0, 3, 6
+       and 8, every access time against the March simulator, ``pausing``
+       polled, and a run whose trailing pause moves its end by exactly the
+       pause), ``pause_boundaries`` (two groups, each with two leading
+       pauses, one of them with its ignored bits set, two pauses in a row and
+       a trailing pause, then with the scheduler on, where the weight goes
+       back at the last access and stays free through the trailing pause),
+       ``pause_retention`` (cells that lose their value after 1,024 cycles,
+       missed by March C- and by pauses of 768 cycles, found by pauses of
+       1,024, then repaired, programmed and found good after a reset),
+       ``pause_refusal`` (a microcode of pauses only and one whose access
+       elements lie past ``last``, each refused with nothing else changed),
+       ``pause_hold_lat1`` and ``pause_hold_lat2`` (a full fault FIFO at
+       both ends of each pause, with the first access after it placed by the
+       hold rule), ``sched_pause_mid`` (a group keeps its weight through a
+       mid pause and two pauses in a row, and a leading pause holds it),
+       ``sched_pause_trail`` (a waiting group granted at the release inside
+       another group's trailing pause), ``fbm_pause_pins`` and
+       ``fbm_pause_mem`` (fail entries across every kind of pause on the
+       pins and into memory, one leaving during a pause and a retention cell
+       failing only after the pauses in a row, each entry's element index
+       counting the pauses), ``mem_pause_reset`` (``i_rst_n`` in a pause
+       ends the run, with APB reads and status scans from the first cycle
+       after it and no access at the pause's end), ``mem_pause_reset_trst``
+       (``i_trst_n`` in a pause, which still ends at its stated cycle) and
+       ``ist_pause_retention`` (a retention March configured and awaited by
+       the sequencer, and a WAIT_DONE that times out in a pause with the
+       controller busy and pausing)
    * - Analysis engine alone
      - ``engine_*`` against the C engine model, with single-cell, row, I/O and
        cluster faults, faults beyond the spares, replaced lines, back-to-back
@@ -66,10 +95,15 @@ Tests
        ``fuse_refusals``, ``fuse_repair_flow``, ``fuse_analysis_busy``,
        ``fuse_request_boundary`` (``i_rst_n``, ``i_trst_n`` and a sequence
        start in the cycle in which an OTP request is decided but not yet
-       raised). The OTP model checks the request timing in every test: word 0
-       in cycle 2 of a load, word 1 two cycles after word 0 returns, and no
-       read or program request before the second cycle after what it waits
-       for.
+       raised), ``fuse_program_time_worst`` (the specification's worst case
+       of 98 skip records and a record for every memory, against the Program
+       time bound at read latency 8 with ready low for 4 cycles after each
+       program, and with ready kept high), ``fuse_program_time_small`` (one
+       record at read latency 1 and 8) and ``fuse_program_time_ready_high``
+       (an OTP that keeps ``i_otp_ready`` high after each program). The OTP
+       model checks the request timing in every test: word 0 in cycle 2 of a
+       load, word 1 two cycles after word 0 returns, and no read or program
+       request before the second cycle after what it waits for.
    * - Sequencer and registers
      - ``ist_regs_header``, ``ist_regs``, ``ist_regs_misaligned``,
        ``ist_play_stream``, ``ist_result_outstanding``,
@@ -185,9 +219,23 @@ Tests
        ``sched_release`` (a logic BIST run that overruns at its first
        capture, with a waiting controller granted in the cycle its ``busy``
        falls)
+   * - Resets at the ports
+     - ``reset_sys`` (``i_rst_n`` in a fuse load, in a March with a PLAY, a
+       read burst outstanding, an APB write in its access phase and a TAP
+       scan, and with write responses held, every output checked in each
+       cycle of the reset and up to cycle 26 against the reset tables
+       (Shikoku-PSN interface specification, Resets), with an access on
+       every port from cycle 0, a TCK edge in cycle 0 that must be lost and a
+       run started by a write held through the reset) and ``reset_trst``
+       (``i_trst_n`` in a setup scan with the chain SIB open, which restarts
+       the load, and in a status scan during a March, with pin words up to
+       the cut taken and later ones ignored, TCK edges ignored while it is
+       low and an APB read that completes at once)
    * - Reset from unknown state
-     - ``gate_reset_x`` (every control output known after reset, also run
-       on the netlist by ``make gate``)
+     - ``gate_reset_x`` (every control output known after reset and every
+       output against the reset tables in the cycle before the first edge,
+       in each cycle of the reset and up to cycle 26, also run on the
+       netlist by ``make gate``)
    * - Shifts through gated clocks
      - ``gate_gated_shift`` (configuration segments of the global slot, two
        nodes, a controller, a fault FIFO, three collars and the loader written
@@ -201,12 +249,12 @@ Tests
    * - Reset in mid-traffic
      - ``gate_reset_traffic`` (``i_rst_n`` while the sequencer fetches and
        plays a pattern set on lane 0, controller 0 runs a March and an IDCODE
-       scan waits in Shift-DR, with every control output known and at its
-       reset value while the reset is sampled, an APB read and a TCK edge in
-       the first cycle after it, system reads on every memory that are
-       dropped until the load ends and taken in the first ready cycle, the
-       load ending with the C decoder's content, and a pattern set from the
-       pins)
+       scan waits in Shift-DR, with every control output known and every
+       output against the reset tables from the reset up to cycle 26, an APB
+       read and a TCK edge in the first cycle after it, system reads on every
+       memory that are dropped until the load ends and taken in the first
+       ready cycle, the load ending with the C decoder's content, and a
+       pattern set from the pins)
 
 The gate tests reach the design through its ports only, so that ``make
 gate`` can run them on the netlist.
@@ -411,9 +459,9 @@ Cover points
 The points below must each be hit at least once in a coverage run, or the
 target fails. They are ``cover property`` statements in
 ``dv/coverage/shk_cover.sv``, bound into the block's units. Most of them watch
-the block's pins, and those of the logic BIST and the lock watch the units'
-own control signals. The sequencer's error codes count when the testbench
-reads them from ``IST_STATUS``.
+the block's pins, and those of the logic BIST, the lock and the March pauses
+watch the units' own control signals. The sequencer's error codes count when
+the testbench reads them from ``IST_STATUS``.
 
 .. list-table::
    :header-rows: 1
@@ -480,6 +528,8 @@ reads them from ``IST_STATUS``.
      - an Apply ends
    * - ``cover_otp_program``
      - the OTP takes a program request
+   * - ``cover_otp_ready_kept``
+     - ``i_otp_ready`` is still high in the cycle after a program was taken
    * - ``cover_program_ok``
      - a Program ends with error code 0
    * - ``cover_program_load_error``
@@ -683,3 +733,34 @@ reads them from ``IST_STATUS``.
      - a cancel ends a waiting logic BIST run
    * - ``cover_sched_cancel_at_grant``
      - a cancel in the cycle of the logic BIST's grant
+   * - ``cover_pause``
+     - a controller's ``pausing`` is 1
+   * - ``cover_pause_leading``
+     - a pause counts at element 0
+   * - ``cover_pause_in_row``
+     - a pause ends and the next element is a pause
+   * - ``cover_pause_mid``
+     - a pause counts with an access element after it, up to ``last``
+   * - ``cover_pause_trailing``
+     - a group's weight is released while the controller stands on a pause
+   * - ``cover_pause_held_start``
+     - hold keeps the operation before a pause on the bus while the
+       sequence stands on the pause
+   * - ``cover_pause_hold``
+     - hold is high while a pause counts
+   * - ``cover_pause_hold_end``
+     - hold is high in the last cycle of a pause
+   * - ``cover_pause_entry``
+     - a fail entry leaves its controller while ``pausing`` is 1
+   * - ``cover_pause_refused``
+     - a start is refused at once with the start block low, so only for a
+       microcode without an access element up to ``last``
+   * - ``cover_pause_reset``
+     - ``i_rst_n`` falls while a controller pauses
+   * - ``cover_pause_trst``
+     - ``i_trst_n`` or its synchronized copy is low, with ``i_rst_n`` high,
+       while a controller pauses
+   * - ``cover_reset_apb``
+     - ``i_rst_n`` is low during an APB access phase
+   * - ``cover_reset_axi_burst``
+     - ``i_rst_n`` falls while a read burst is open

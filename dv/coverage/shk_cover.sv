@@ -38,7 +38,8 @@ module shk_top_cover
     input logic o_apb_pready,
     input logic o_apb_pslverr,
     input logic auth_open,
-    input logic chain_dropped
+    input logic chain_dropped,
+    input logic [NUM_CTRLS-1:0] ctrl_pausing
 );
 
   localparam logic [APB_ADDR_W-1:0] IST_STATUS = 12'h008;
@@ -137,6 +138,9 @@ module shk_top_cover
   cover property (@(posedge clk) disable iff (!i_rst_n) |(i_sys_ce & ~o_mem_ready));
   cover_otp_program :
   cover property (@(posedge clk) disable iff (!i_rst_n) o_otp_req && i_otp_ready && o_otp_we);
+  cover_otp_ready_kept :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  $past(o_otp_req && i_otp_ready && o_otp_we) && i_otp_ready);
 
   // AXI
   int bursts_open;
@@ -160,6 +164,22 @@ module shk_top_cover
   cover_axi_write_error :
   cover property (@(posedge clk) disable iff (!i_rst_n)
                   i_axi_bvalid && o_axi_bready && i_axi_bresp[1]);
+
+  // RESETS
+  // The reset points are not disabled by the reset that they watch. $past(i_rst_n) would give
+  // the random power-up value of its register at the first edge, so the last sample of i_rst_n
+  // is kept in a flag that starts at 0. The synchronized TRST is the pin two cycles late.
+  bit rst_n_last = 1'b0;
+
+  always @(posedge clk) rst_n_last <= i_rst_n;
+
+  cover_pause_trst :
+  cover property (@(posedge clk) i_rst_n && !(i_trst_n && $past(i_trst_n, 2)) &&
+                  ctrl_pausing != '0);
+  cover_reset_apb :
+  cover property (@(posedge clk) !i_rst_n && i_apb_psel && i_apb_penable);
+  cover_reset_axi_burst :
+  cover property (@(posedge clk) rst_n_last && !i_rst_n && bursts_open > 0);
 
   // APB
   logic apb_done;
@@ -257,7 +277,18 @@ module shk_mbc_cover
     input logic [MEMS_PER_CTRL-1:0] i_rec_valid,
     input mem_op_t o_op,
     input logic i_entry_room,
-    input logic i_entry_busy
+    input logic i_entry_busy,
+    input logic o_entry_valid,
+    input logic o_hold,
+    input logic i_start_block,
+    input logic o_sched_start,
+    input logic o_sched_release,
+    input logic o_pausing,
+    input logic pause_element,  // the sequence stands on a pause element
+    input logic pause_count,
+    input logic pause_end,
+    input logic access_ahead,
+    input logic [$clog2(NUM_ELEMENTS)-1:0] element_r
 );
 
   cover_fifo_full_pause :
@@ -280,6 +311,40 @@ module shk_mbc_cover
   cover_entry_room_pause :
   cover property (@(posedge clk) disable iff (!i_rst_n)
                   !i_entry_room && i_record_ready && |i_rec_valid);
+
+  // PAUSE ELEMENTS
+  cover_pause :
+  cover property (@(posedge clk) disable iff (!i_rst_n) o_pausing);
+  cover_pause_leading :
+  cover property (@(posedge clk) disable iff (!i_rst_n) pause_count && element_r == '0);
+  cover_pause_in_row :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  $past(pause_count && pause_end) && pause_element);
+  cover_pause_mid :
+  cover property (@(posedge clk) disable iff (!i_rst_n) pause_count && access_ahead);
+  cover_pause_trailing :
+  cover property (@(posedge clk) disable iff (!i_rst_n) o_sched_release && pause_element);
+  cover_pause_held_start :
+  cover property (@(posedge clk) disable iff (!i_rst_n) pause_element && !pause_count);
+  cover_pause_hold_end :
+  cover property (@(posedge clk) disable iff (!i_rst_n) pause_count && pause_end && o_hold);
+  cover_pause_hold :
+  cover property (@(posedge clk) disable iff (!i_rst_n) pause_count && o_hold);
+  cover_pause_entry :
+  cover property (@(posedge clk) disable iff (!i_rst_n) o_pausing && o_entry_valid);
+
+  // With the start block low, a start refused in the next cycle without a start check has
+  // no access element up to last.
+  cover_pause_refused :
+  cover property (@(posedge clk) disable iff (!i_rst_n)
+                  $past(o_sched_start && !i_start_block) && o_refused && !o_busy);
+  // The last sample of i_rst_n starts at 0, in place of $past and its random power-up value.
+  bit rst_n_last = 1'b0;
+
+  always @(posedge clk) rst_n_last <= i_rst_n;
+
+  cover_pause_reset :
+  cover property (@(posedge clk) rst_n_last && !i_rst_n && o_pausing);
 
 endmodule
 
@@ -571,8 +636,11 @@ module shk_lbist_cover
 );
 
   logic busy;
+  bit rst_n_last = 1'b0;  // last sample of i_rst_n, in place of $past
 
   assign busy = |own_r;
+
+  always @(posedge clk) rst_n_last <= i_rst_n;
 
   // RUNS
   cover_lbist_all_cores :
@@ -586,7 +654,7 @@ module shk_lbist_cover
   cover_lbist_at_window :
   cover property (@(posedge clk) disable iff (!i_rst_n) load_next && timeout);
   cover_lbist_reset :
-  cover property (@(posedge clk) $past(i_rst_n) && !i_rst_n && busy);
+  cover property (@(posedge clk) rst_n_last && !i_rst_n && busy);
 
   // OVERRUNS
   cover_lbist_overrun_unacked :
@@ -639,6 +707,9 @@ module shk_sched_cover
 
   // A waiting request behind the head that would fit if the head did not hold it back.
   logic [NUM_REQUESTERS-1:0] held_back;
+  bit rst_n_last = 1'b0;  // last sample of i_rst_n, in place of $past
+
+  always @(posedge clk) rst_n_last <= i_rst_n;
 
   always_comb begin
     for (int r = 0; r < NUM_REQUESTERS; r++) begin
@@ -660,7 +731,7 @@ module shk_sched_cover
   cover property (@(posedge clk) disable iff (!i_rst_n)
                   cfg.enable && total != '0 && total == cfg.budget);
   cover_sched_reset_waiting :
-  cover property (@(posedge clk) $past(i_rst_n) && !i_rst_n && waiting_r != '0);
+  cover property (@(posedge clk) rst_n_last && !i_rst_n && waiting_r != '0);
 
   // REFUSALS AND CANCELS
   cover_sched_ctrl_refused :
