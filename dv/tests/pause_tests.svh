@@ -17,7 +17,11 @@ bit pt_ready_fell;  // some memory left ready while watched
 always @(posedge clk) begin : pt_monitor
   if (pt_watch) begin
     if (pt_hold.size() == 0) pt_hold_first = bus_cycle;
+`ifndef GATE_NETLIST
     pt_hold.push_back(u_dut.u_hold_check.mem_hold[pt_controller] === 1'b1);
+`else
+    pt_hold.push_back(1'b0);  // the hold checker binds to the RTL only
+`endif
     for (int m = 0; m < MEMORIES; m++) begin
       if (o_mem_ready[m] !== 1'b1) pt_ready_rise[m] = -1;
       else if (pt_ready_rise[m] < 0) pt_ready_rise[m] = bus_cycle;
