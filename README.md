@@ -9,13 +9,16 @@ device's key. Failing memory reads can be uploaded for diagnosis, a power
 budget schedules the concurrent BIST runs, and the bus splits into two
 segments that stream side by side. It targets IHP SG13G2.
 
-This is release 1.3. It takes area out of release 1.2 without changing what
-the block does: synthesis puts the library's clock gate in front of register
-banks, the layout's hold repair works to margins measured on this design, and
-the fuse manager decides each OTP request a cycle ahead in a register, so every
-request leaves one cycle later than before. Every feature below is built and
-runs at the top level, the whole block is laid out at full size and proved
-equal to its RTL, and the known issues at the end list what is still open.
+This is release 1.4. It adds a pause element to the March microcode, so that
+the controllers find data-retention faults, and the specification now gives
+every output's value in and after each reset and a bound on the time a fuse
+Program takes. To give every output a stated value at reset, the return data
+pins and the AXI write data read 0 while their valid is low, and TDO is 0 in
+reset and outside a shift. Release 1.3 took area out of release 1.2 with
+clock gates, measured hold margins and a registered OTP request, and this
+release keeps its area aim and timing. Every feature below is built and runs
+at the top level, the whole block is laid out at full size and proved equal
+to its RTL, and the known issues at the end list what is still open.
 
 ```
   TCK/TMS/TDI/TRST --> shk_tap --+--> shk_cfg setup network --> node, controller, collar, FIFO, loader, LBIST segments
@@ -78,7 +81,12 @@ test per group also under Verilator.
   reported.
 - **Memory test.** Three March controllers with 16-element microcode resetting
   to March C-, address order, four backgrounds, fast-row and fast-column
-  scrambling with an XOR mask, and groups. Collars with the test mux, read
+  scrambling with an XOR mask, and groups. An element with no operation is a
+  pause of 64 to 32,505,856 cycles in steps of at most a sixteenth, for
+  data-retention test. Hold does not stop a pause, a group keeps its power
+  weight through it but not through a trailing one, a `pausing` bit shows it
+  in the status segment and `BIST_STATUS`, and a microcode with no access
+  element up to `last` is refused. Collars with the test mux, read
   latency 1 and 2, compare, and hold on a full fault FIFO with nothing lost or
   repeated. The arbitrated failing read is registered before the fail encoder.
 - **Redundancy analysis.** One engine per controller takes a record per cycle,
@@ -95,8 +103,11 @@ test per group also under Verilator.
   unfused memory, covers an interrupted Program's bits with skip records,
   reads every word back and writes the list end last, and refuses what the
   specification's contention table refuses, a Program while an analysis
-  runs included. Each OTP request is decided a cycle ahead and held in a
-  register, so no path runs from the position arithmetic to the OTP port.
+  runs included. The specification bounds a Program's duration by a formula in
+  the chain length, the records, the OTP read latency and its busy time after
+  a program, and names the worst case. Each OTP request is decided a cycle
+  ahead and held in a register, so no path runs from the position arithmetic
+  to the OTP port.
 - **Logic BIST.** One 32-bit PRPG with a phase shifter feeds the 16 channels
   of every selected core. A run is `N + 1` loads of `L` shifts with a
   four-phase capture on all selected cores at once between loads, bounded by a
@@ -138,6 +149,11 @@ test per group also under Verilator.
   per cycle on lane 0, lane 1 or, in parallel mode, one payload word a cycle
   on both lanes, the result block with every write response checked, lock, TAP
   priority, and error codes 1 to 6.
+- **Resets.** The specification gives every output's value while `i_rst_n`
+  is low, from the first cycle after it and under the TAP reset, and no port
+  takes a transfer while the logic behind it is in reset. The tests check
+  every output in every cycle of a reset in mid-traffic and make an access
+  on every port in the first cycle after it.
 - **Registers.** APB4 map of the specification with the interrupt, W1C status,
   fuse commands behind a key, fail-log head and pop, and the status of every
   unit. The C header is hand-written and a test compiles it into the
@@ -158,30 +174,35 @@ test per group also under Verilator.
 
 | Figure | Result | Target | Make target |
 | --- | --- | --- | --- |
-| Node, 16 channels | 1,881 cells (2,175 in release 1.2) | at most 2,500 | `make synth` |
-| Collar, 16K x 64 | 386 cells (466) | at most 600 | `make synth` |
-| Collar, 4K x 64 | 382 cells (446) | at most 600 | `make synth` |
-| Collar, 1K x 32 | 265 cells (331) | at most 600 | `make synth` |
-| Whole block, synthesis | 71,112 cells (91,451 in release 1.2), clock met by 0.82 ns (synthesis estimate, slow corner) | 64 MHz | `make synth` |
-| Clock gates, synthesis | 1,953 gates in front of 12,459 of the 15,677 registers, at most 8 behind one gate, and 4,992 of the 6,018 registers with a reset behind a gate that the reset opens | every reset register reset with its gate open | `make synth` |
-| Timing margin | the same design still meets a 14.06 ns clock (90 % of the period), by 0.13 ns | 10 % of the period on every path | `make synth` |
-| Paths before repair (ideal clock, wires by fan-out) | worst path 1.252 ns (fail-bitmap configuration to its dropped count), hold loop 2.230 ns, worst path through the TAP 2.373 ns (TDO latch to `o_tdo`); release 1.2's worst path, the fuse manager's walk to its OTP request, missed by 1.392 ns | every path meets the clock | `make synth` |
-| Whole block, layout | every net routed (99,311), no router DRC violation, worst setup slack 1.861 ns (slow corner) and 2.457 ns (fast), worst hold slack 0.290 ns (slow) and 0.085 ns (fast) | no negative slack at 64 MHz, slow and fast corners | `make pnr` |
-| Logic area, layout | 95,860 cells and 1.591 mm² of logic cells, 25.3 % fewer cells and 15.8 % less area than release 1.2's 128,296 cells and 1.89 mm² | at most 1.61 mm² (15 % less) | `make pnr` |
-| Hold repair, layout | 8,103 delay cells (0.131 mm²) and 3,432 hold buffers (0.025 mm²), against 20,989 delay cells (0.32 mm²) in release 1.2 | within the hold budget below | `make pnr` |
-| Clock gates, layout | all 1,953 gates kept unchanged, enable checks met by 2.765 ns (setup) and 0.483 ns (hold) at the slow corner, 6.246 ns and 0.201 ns at the fast one | no negative slack | `make pnr` |
-| Hold loop, layout | setup 1.861 ns and hold 5.428 ns (slow corner), setup 5.498 ns and hold 3.281 ns (fast) | no negative slack | `make pnr` |
-| Routed netlist equal to the RTL | equivalent, in two proofs (synthesized netlist to RTL in 43 s with synthesis's hints for the 1,953 gates, routed to synthesized netlist in 16 s) | equivalent, no undecided result | `make equiv` |
-| Netlist in the simulator | `fuse_repair_flow` (seed 13), `lbist_gate`, `auth_gate`, `fbm_default_table`, `sched_bringup`, `seg_pins_two_sets`, `gate_gated_shift`, `gate_reset_traffic` and `gate_reset_x` pass on the synthesized netlist with its clock gates and on the routed netlist (`NETLIST=` the layout's), default table | one top-level test through every unit, an unlock, a logic BIST run, a diagnosed March, a scheduled test, a parallel-mode test, the setup network and repair chain shifted through gated segments, a reset in mid-traffic, every control output known after reset from x | `make gate` |
+| Node, 16 channels | 1,871 cells (1,881 in release 1.3) | at most 2,500 | `make synth` |
+| Collar, 16K x 64 | 387 cells (386) | at most 600 | `make synth` |
+| Collar, 4K x 64 | 391 cells (382) | at most 600 | `make synth` |
+| Collar, 1K x 32 | 264 cells (265) | at most 600 | `make synth` |
+| Whole block, synthesis | 71,713 cells (71,112 in release 1.3), clock met by 1.03 ns (synthesis estimate, slow corner) | 64 MHz | `make synth` |
+| Clock gates, synthesis | 1,956 gates in front of 12,477 of the 15,723 registers, at most 8 behind one gate, and 4,995 of the 6,027 registers with a reset behind a gate that the reset opens | every reset register reset with its gate open | `make synth` |
+| Timing margin | the same design still meets a 14.06 ns clock (90 % of the period), by 0.02 ns | 10 % of the period on every path | `make synth` |
+| Paths before repair (ideal clock, wires by fan-out) | worst path 1.422 ns (the registers' written count to `o_axi_awaddr`), hold loop 2.233 ns, worst path through the TAP 2.436 ns (TDO latch to `o_tdo`) | every path meets the clock | `make synth` |
+| Whole block, layout | every net routed (99,758), no router DRC violation, worst setup slack 1.530 ns (slow corner) and 2.448 ns (fast), worst hold slack 0.303 ns (slow) and 0.094 ns (fast) | no negative slack at 64 MHz, slow and fast corners | `make pnr` |
+| Logic area, layout | 96,307 cells and 1.598 mm² of logic cells, 24.9 % fewer cells and 15.4 % less area than release 1.2's 128,296 cells and 1.89 mm² (release 1.3: 95,860 cells and 1.591 mm²) | at most 1.61 mm² (15 % less) | `make pnr` |
+| Hold repair, layout | 7,999 delay cells (0.130 mm²) and 3,260 hold buffers (0.024 mm²), against 20,989 delay cells (0.32 mm²) in release 1.2 | within the hold budget below | `make pnr` |
+| Clock gates, layout | all 1,956 gates kept unchanged, enable checks met by 3.465 ns (setup) and 0.451 ns (hold) at the slow corner, 6.254 ns and 0.196 ns at the fast one | no negative slack | `make pnr` |
+| Hold loop, layout | setup 1.530 ns and hold 5.309 ns (slow corner), setup 5.359 ns and hold 3.216 ns (fast) | no negative slack | `make pnr` |
+| Routed netlist equal to the RTL | equivalent, in two proofs (synthesized netlist to RTL in 21 s with synthesis's hints for the 1,956 gates, routed to synthesized netlist in 3 s) | equivalent, no undecided result | `make equiv` |
+| Netlist in the simulator | `fuse_repair_flow` (seed 13), `lbist_gate`, `auth_gate`, `fbm_default_table`, `sched_bringup`, `seg_pins_two_sets`, `gate_gated_shift`, `gate_reset_traffic` and `gate_reset_x` pass on the synthesized netlist with its clock gates and on the routed netlist (`NETLIST=` the layout's), default table | one top-level test through every unit, an unlock, a logic BIST run, a diagnosed March, a scheduled test, a parallel-mode test, the setup network and repair chain shifted through gated segments, a reset in mid-traffic, every output at the specification's reset values from x | `make gate` |
 | Logic BIST run time | equal to the specification's formula `2 + (N + 1) L + sum(2 + w_k + d_k)` in every run, 7 cycles for L = 1, N = 1 and an acknowledge after one cycle, up to 48 in the longer runs | the formula | `make test` (`lbist_timing`) |
 | Logic BIST signatures | equal to the C model's on every core, over four seeds and L equal to, shorter and longer than the chains | the C model | `make test` (`lbist_signatures`, `lbist_inject`) |
 | Lock response after a verify | the status scanned right after the verify at TCK = clk/4 shows the TAP open. Ready reads 0 over APB 31 cycles after the nonce is taken and 1 at 34 | the final status at the next Capture-DR, ready from 33 cycles | `make test` (`auth_unlock`) |
 | Bus efficiency, six-core test | 95.36 %, 7 words of overhead per pattern | at least 95 %, at most 8 words | `make test` (`net_efficiency`) |
 | March C- per group, no fails | 10N cycles | at most 10N + 64 | `make test` (`mem_marchc_*`) |
 | March C- on 16K x 64 | 163,840 cycles for N = 16,384 | at most 10N + 64 | `make test-default-table` |
+| Pause duration at the macro ports | exactly `D` idle cycles for the shortest code and for mantissas 0 and 15 at exponents 0, 3, 6 and 8 (64 to 31,744 cycles), pauses in a row, leading and trailing | the specification's rule | `make test` (`pause_duration`, `pause_boundaries`) |
+| Longest pause code | 32,505,856 cycles for every code, shown by induction on the counter | the specification's rule | `make formal` (`mbc_pause`) |
+| Data-retention fault, T = 1,024, N = 64 | March C- (longest gap 253 cycles) and a 768-cycle pause (958) miss it, 1,024-cycle pauses (1,121 at least) find it in all four memories, with repair through Apply and Program | the C model's gaps and outcome | `make test` (`pause_retention`) |
+| Program time, OTP latency 8 | 5,613 cycles in the specification's worst case on the default table with ready low 4 cycles after each program (bound 5,641), 5,297 with ready kept high (bound 5,321), and 4,869 in the same case on the small table (bound 4,897) | the specification's bound | `make test-default-table`, `make test` (`fuse_program_time_worst`) |
+| Outputs at each reset | every output equal to the specification's table in every cycle of `i_rst_n` in a fuse load, a March with a PLAY and a TAP scan and with write responses held, and of `i_trst_n` mid-scan, with an access on every port from cycle 0 | the table | `make test` (`reset_sys`, `reset_trst`) |
 | Capture response limit, six-core stream | no overrun at 7 cycles, overrun at 8 | 7 cycles | `make test` (`net_capture_limit`, `net_capture_late`) |
 | Repair rate | 8,933 of 8,933 repairable maps (100.00 %) over 10,000 seeded maps, no false repair | at least 98 % | `make repair-rate` (400 maps in `make test`) |
-| Fuse load, full fuse, OTP latency 8 | 1,599 cycles (default table) and 1,257 (small table), against 1,576 and 1,231 for the same fuse images before each OTP request took its added cycle; first read in cycle 26 of the load | at most 2,000 | `make test-default-table`, `make test` (`fuse_load_timing`) |
+| Fuse load, full fuse, OTP latency 8 | 1,597 cycles (default table) and 1,247 (small table) over the test's images; first read in cycle 26 of the load | at most 2,000 | `make test-default-table`, `make test` (`fuse_load_timing`) |
 | PLAY rate at AXI read latency 16 | 1.00 bus word per cycle | one word per cycle | `make test` (`ist_play_rate`) |
 | Split six-core set, two bus segments, P = 24 | 95.36 % on each segment, 7 words of overhead per pattern, 774 of 1,510 serial cycles (51.3 %), the same from the pins and from the sequencer at AXI read latency 16, no overrun with every acknowledge at the released limit | at least 95 % per segment, at most 8 words, at most 55 % of the serial cycles | `make seg-figures` (`seg_split_pins`, `seg_split_ist`) |
 | Two-lane PLAY at AXI read latency 16 | 1.00 bus word per cycle on each lane, no gap after the first word | no gap on either lane | `make test` (`seg_play_rate`) |
@@ -189,17 +210,18 @@ test per group also under Verilator.
 | Fail entries in memory | 399 entries into a buffer across 4 KB boundaries, no burst across one, every entry equal to the C model's | no burst across 4 KB, the C model | `make test` (`fbm_mem_boundary`) |
 | Scheduler grants, four requests in one cycle, a budget that never binds | granted 11, 12, 13 and 14 cycles after the Update-DR, one to four cycles after their requests, every March C- group in 10N cycles | each grant within five cycles, 10N + 64 | `make test` (`sched_four`) |
 | Scheduler with a budget that binds | the running weight at the ports reaches the budget and never exceeds it, every grant in the C model's cycle and order | never above the budget, arrival order | `make test` (`sched_binding`) |
-| Line and branch coverage of the RTL | 97.3 % of lines (1,074 of 1,104), 99.0 % of branches (798 of 806), all 127 cover points hit, with the exclusions of `dv/coverage/exclusions.txt` | at least 90 % | `make coverage` |
-| Planted bugs | 49 of 56 killed, 7 proved equivalent, none waived | every row killed or proved, at most two waived | `make mutants` |
+| Line and branch coverage of the RTL | 97.3 % of lines (1,085 of 1,115), 98.9 % of branches (819 of 828), all 142 cover points hit, with the exclusions of `dv/coverage/exclusions.txt` | at least 90 % | `make coverage` |
+| Planted bugs | 53 of 61 killed, 8 proved equivalent, none waived | every row killed or proved, at most two waived | `make mutants` |
 
-The layout of `make pnr` holds 95,860 cells (1.59 mm² of cells, 72.3 % of the
-core of a 1,526 um square die) after the clock tree, port buffers and hold
+The layout of `make pnr` holds 96,307 cells (1.60 mm² of cells, 72.2 % of the
+core of a 1,531 um square die) after the clock tree, port buffers and hold
 repair. One clock tree drives every register, gated or not, so the gates sit
-inside the balanced tree. Its report also gives the reset at 2.332 ns of setup
-and 0.185 ns of hold slack at the worst corners, and memory read data into a
-controller's address index at 4.202 ns (slow corner). The fuse manager's walk
-field no longer reaches the OTP address in one cycle, so that watched path
-reports no timed path.
+inside the balanced tree. Its report also gives the reset at 1.553 ns of setup
+and 0.181 ns of hold slack at the worst corners. Memory read data now reaches
+a controller's address index only through the enable of its clock gate, which
+the gate's own check meets by 3.465 ns (slow corner), and the fuse manager's
+walk field no longer reaches the OTP address in one cycle, so both watched
+paths report no timed path.
 
 Hold repair pads every end point to a margin over the SDC's 0.1 ns hold
 uncertainty: 0.1 ns for paths into registers and 0.16 ns for the output ports,
@@ -207,8 +229,8 @@ which the flow applies in a second repair after the clock tree
 (`syn/cts_post.tcl`). The margins come from six trial layouts of the gated
 design, which lost up to 0.076 ns of hold slack into registers and up to
 0.131 ns to the memory ports between the estimate after the clock tree and
-the routed, extracted result. The final layout lost at most 0.058 ns and
-0.050 ns there (its hold drift lines). The estimates use wire values that
+the routed, extracted result. The final layout lost at most 0.070 ns and
+0.089 ns there (its hold drift lines). The estimates use wire values that
 follow the extraction rules (`syn/layer_rc.tcl`), because the platform's
 values made the long wires and the top of the clock tree too slow and so
 nearly doubled the error at the ports. The hold budget of `make pnr`, by the
@@ -216,11 +238,11 @@ class of end point that each repair cell serves:
 
 | End points | Delay cells | Hold buffers | Area |
 | --- | --- | --- | --- |
-| Memory-port outputs (`o_mem_*`) | 6,280 | 1,211 | 0.111 mm² |
-| Shift and chain bits (segment and shadow registers) | 8 | 1,499 | 0.011 mm² |
-| Gated banks | 785 | 330 | 0.015 mm² |
-| Clock-gate enables | 4 | 7 | under 0.001 mm² |
-| Ungated registers | 1,026 | 385 | 0.019 mm² |
+| Memory-port outputs (`o_mem_*`) | 6,148 | 1,111 | 0.108 mm² |
+| Shift and chain bits (segment and shadow registers) | 3 | 1,326 | 0.010 mm² |
+| Gated banks | 811 | 345 | 0.016 mm² |
+| Clock-gate enables | 7 | 7 | under 0.001 mm² |
+| Ungated registers | 1,030 | 471 | 0.020 mm² |
 | Other ports | 0 | 0 | 0 |
 
 The memory ports keep their delay cells whatever the margin, because the
@@ -251,51 +273,55 @@ burst with every entry counted once and no entry waiting for more than one
 result burst, that the scheduler's total never exceeds the budget, every
 weight is released once and grants follow arrival order within their bound,
 and that in parallel mode every word of a pin pair or lane reaches its own
-segment only. All but the node proof are unbounded. Apart from the writer's
+segment only. For release 1.4 it proves, by induction over every code and the
+index widths of both tables, that a pause counter ends after exactly the
+code's duration, and within the longest duration if the code changes during
+the pause. All but the node proof are unbounded. Apart from the writer's
 wait, the same properties run in every `make test` as concurrent assertions,
 in the RTL or in the checkers of `dv/checkers`.
 
-`make synth` reports the hold loop (from `i_mem_rdata` through compare, grant
-and hold to `o_mem_ce`) at 2.104 ns of slack by its estimate. With an ideal
-clock before repair, every path meets the clock, and `make synth` fails if one
-does not. The worst is 1.252 ns, and the worst through the TAP 2.373 ns. The
-path from the lock through the TAP's ownership and the restarted fuse load
-ends at the fuse manager's decision register, and like every path through
-the TAP it has at least those 2.373 ns. The reset is timed in synthesis only to open the clock gates, and its
-buffer tree is built in the layout, so its paths are reported apart (1.025 ns
+With an ideal clock before repair, every path meets the clock, and `make
+synth` fails if one does not. The worst is 1.422 ns, the hold loop (from
+`i_mem_rdata` through compare, grant and hold to `o_mem_ce`) 2.233 ns and the
+worst through the TAP 2.436 ns. The path from the lock through the TAP's
+ownership and the restarted fuse load ends at the fuse manager's decision
+register, and like every path through the TAP it has at least those 2.436 ns.
+The reset is timed in synthesis only to open the clock gates, and its buffer
+tree is built in the layout, so its paths are reported apart (0.970 ns
 without a tree). Synthesis spends spare slack on area, which is why the
 margin is checked by the build at 90 % of the period.
 
-Against release 1.2 and the architecture's estimates (not targets), `make
+Against release 1.3 and the architecture's estimates (not targets), `make
 synth` reports the largest instance of each unit, with its clock gates and the
 registers behind them:
 
-| Unit | Cells | Release 1.2 | Gates | Gated registers | Estimate |
+| Unit | Cells | Release 1.3 | Gates | Gated registers | Estimate |
 | --- | --- | --- | --- | --- | --- |
-| Analysis engine, each | 7,121 | 10,235 | 296 | 1,680 of 1,962 | 6,000 |
-| Fuse manager | 3,415 | 4,274 | 97 | 531 of 605 | 2,000 |
-| March controller, each | 2,708 | 3,307 | 53 | 366 of 468 | 1,500 |
-| Fault FIFO, each | 937 | not listed | 46 | 318 of 356 | none given |
-| Node, each | 1,881 | 2,175 | 27 | 206 of 355 | 2,500 (limit) |
-| Collar, 16K x 64 | 386 | 466 | 8 | 54 of 61 | 600 (limit) |
-| Setup-network top | 744 | 1,157 | 26 | 204 of 213 | 600 |
-| Sequencer | 2,765 | 3,593 | 78 | 548 of 647 | 4,000 |
-| Diagnosis writer | 446 | 437 | 1 | 3 of 17 | 300 |
-| Registers | 1,004 | 1,254 | 19 | 140 of 159 | 1,200 |
-| TAP | 204 | 251 | 7 | 44 of 54 | 400 |
-| Logic BIST | 1,939 | 2,260 | 56 | 438 of 482 | 2,500 |
-| Logic BIST port multiplexers | 346 | 347 | 0 | none | 150 |
-| Test-access lock | 1,604 | 1,766 | 18 | 142 of 342 | 1,600 |
-| Fail-bitmap unit | 1,271 | 1,836 | 38 | 282 of 343 | 2,000 |
-| Scheduler | 1,426 | 1,657 | 25 | 188 of 206 | 1,000 |
-| Pipe with both bus segments | 473 | 500 | 5 | 29 of 109 | 400 for the bus segments |
+| Analysis engine, each | 7,154 | 7,121 | 296 | 1,680 of 1,962 | 6,000 |
+| Fuse manager | 3,424 | 3,415 | 97 | 531 of 605 | 2,000 |
+| March controller, each | 2,877 | 2,708 | 54 | 372 of 482 | 1,500, and about 170 for the pause |
+| Fault FIFO, each | 940 | 937 | 46 | 318 of 356 | none given |
+| Node, each | 1,871 | 1,881 | 27 | 206 of 355 | 2,500 (limit) |
+| Collar, 16K x 64 | 387 | 386 | 8 | 54 of 61 | 600 (limit) |
+| Setup-network top | 742 | 744 | 26 | 204 of 213 | 600 |
+| Sequencer | 2,773 | 2,765 | 78 | 548 of 647 | 4,000 |
+| Diagnosis writer | 455 | 446 | 1 | 3 of 17 | 300 |
+| Registers | 1,012 | 1,004 | 19 | 140 of 159 | 1,200 |
+| TAP | 211 | 204 | 7 | 44 of 54 | 400 |
+| Logic BIST | 1,932 | 1,939 | 56 | 438 of 482 | 2,500 |
+| Logic BIST port multiplexers | 346 | 346 | 0 | none | 150 |
+| Test-access lock | 1,620 | 1,604 | 18 | 142 of 342 | 1,600 |
+| Fail-bitmap unit | 1,269 | 1,271 | 38 | 282 of 343 | 2,000 |
+| Scheduler | 1,424 | 1,426 | 25 | 188 of 206 | 1,000 |
+| Pipe with both bus segments | 489 | 473 | 5 | 29 of 109 | 400 for the bus segments |
 
 ## Known issues
 
 - **Synthesis margin.** The build at 90 % of the period meets its clock by
-  0.13 ns. Synthesis trades that slack against area differently from run to
-  run (0.002 ns to 0.23 ns in the builds with clock gates), and the layout
-  meets every path at the slow corner with at least 1.86 ns to spare.
+  0.02 ns (0.13 ns in release 1.3). Synthesis trades that slack against area
+  differently from run to run (0.002 ns to 0.23 ns in the builds with clock
+  gates), and the layout meets every path at the slow corner with at least
+  1.53 ns to spare.
 - **Area over estimates.** The engine, the fuse manager, the controller, the
   setup-network top, the lock, the logic BIST's port multiplexers, the
   scheduler and the diagnosis writer are over the architecture's estimates, as
@@ -320,7 +346,7 @@ registers behind them:
   times `i_rst_n` in synthesis as well. Synthesis builds no tree for the reset,
   so `make synth` reports its paths apart and does not fail on them. The
   layout builds the tree and meets them. The ideal-clock report put the reset
-  at -0.002 ns in one build during the work and at 1.025 ns in the final one.
+  at -0.002 ns in one release 1.3 build and at 0.970 ns in the final one.
 - **Hold margins.** The two margins keep 0.024 ns (registers) and 0.029 ns
   (ports) over the largest estimate error seen on six trial layouts, and the
   error moved by about 0.02 ns between runs, so the reserve is thin. The port
@@ -343,9 +369,10 @@ registers behind them:
   hour. The proof starts from a reset, does not look for glitches on clocks
   and resets or at the crossings from TCK. The reference of the RTL still
   holds x constants where clocked case statements of the TAP, the node and
-  the sequencer set a register in several branches. They are masked by the
-  register's enable, but the proof lets the netlist fill them with any
-  value. The proof reads each clock gate as the enable of the registers
+  the sequencer set a register in several branches, and where a pause
+  counter selects its tick by a variable index that the exponent's limit
+  keeps in range. They are masked by the register's enable or unreachable,
+  but the proof lets the netlist fill them with any value. The proof reads each clock gate as the enable of the registers
   behind it, on synthesis's hints, so the gate's latch and AND are not
   checked as a circuit, and a glitch on a gated clock is left to the cell and
   the layout's enable checks. A planted fault in a gate of a deep unit ended
@@ -358,9 +385,14 @@ registers behind them:
   through a 10 ps buffer, so every edge of a time step lands before any
   register output moves. Latches, the gate's own included, keep the kit's
   models. A pass says nothing about timing.
-- **Fuse Program time.** Program rotates the repair chain and reads every
-  programmed word back, several thousand cycles plus the OTP's programming
-  time, with every memory blocked throughout. The specification sets no limit.
+- **Program time bound.** The specification's worst case (an empty list with
+  skip records up to bit 587, then 24 records without spares) was found by a
+  search over record sets and list ends, which stopped at list ends of 71
+  bits, because a later end costs more read cycles than it can gain. It is
+  not proved. The tests show the bound and its close value on the cases they
+  run (`fuse_program_time_*`). Every timed run keeps `i_otp_ready` high
+  while a request waits, so the one cycle that each such wait may add is not
+  tested, and no Program from a list end at bit 992 or later was run.
 - **Proofs.** The node proof is bounded at depth 24, which holds three whole
   patterns at its size. The load proof shows that a load that ends leaves the
   right content, at three memories and a 64-bit fuse. That every load ends is
@@ -371,20 +403,41 @@ registers behind them:
   at the ports. A decided request can never meet a restarted load, because
   the chain SIB closes only while the loader is idle, so that half of the drop
   rule is checked by an assertion in the RTL only. `fuse_load_timing` holds
-  the load against the specification's two figures, which it repeats, and its
-  fuse images are drawn on fixed seeds. Every program word is read back before
-  the next one, so the bound between two program requests is never reached,
-  and the OTP model always drops `i_otp_ready` after a program, so a program
-  that keeps it high is not tested.
-- **Planted-bug runs.** `scripts/mutants_run.py` selects rows by unit only,
-  so single rows were run through a driver outside the repository, and only
-  its `--record` option writes the result column, which `make mutants` does
-  not pass.
-- **Reset values at the ports.** The specification gives reset values for
-  some outputs only while `i_rst_n` is low, and none for `o_irq`,
-  `o_mem_we` or `o_otp_we`, nor a cycle for `o_tdo_en` after the reset.
-  `gate_reset_traffic` checks those as known only, and `o_tdo_en` low in the
-  first cycle after the reset.
+  the load against the specification's two figures, which it repeats. Its
+  fuse images are drawn from a seed of their own, so that a process added
+  elsewhere in the testbench no longer changes them, and the simulators draw
+  different images from it. Every program word is read back before the next
+  one, so the bound between two program requests is never reached.
+- **Reset tests.** `reset_sys` and `reset_trst` check every output against
+  the specification's table in the default build only. The rows that other
+  builds change are written into the checks but never run. `o_apb_prdata` is
+  checked at six registers, and `o_apb_pslverr` outside access phases. Read
+  beats or write responses of bursts issued before a reset are not injected,
+  because the specification requires the subordinate to be reset with the
+  block. The reset group drives the block's inputs with `force`, so it runs on
+  the RTL only, and the netlist runs check the table through `gate_reset_x`
+  and `gate_reset_traffic`. The TDO latches open while `i_rst_n` is low, so
+  `i_rst_n` now reaches the latch enable next to TCK, and the layout times
+  that path like any other, with no check of its own.
+- **Pause area.** The pause adds 620 cells to the three controllers (`make
+  synth` of release 1.3 with only the pause's files changed, against release
+  1.3), over the plan's budget of about 500. The largest controller is 2,877
+  cells in the final build, against 2,708. The counter takes about 120 cells
+  a controller and the search for the last access element up to `last` about
+  66. A tick from a mask and a carry chain shared with the index step were
+  tried and were no smaller. Nodes and collars were not changed, but
+  synthesis moves their counts with the rest of the block (node 1,871 against
+  1,881, collars 387, 391 and 264 against 386, 382 and 265).
+- **Pause proofs and checks.** The proof of the pause counter (`make
+  formal`, `mbc_pause`) covers the counter with a model of the index
+  register. Its wiring into the controller is checked by assertions in
+  simulation only. The longest code (31 x 2^20 cycles) is shown by that proof,
+  not by a test. The counter's high prescaler bits and tick count have no
+  reset, because every pause loads them in its first cycle. The hold tests
+  (`pause_hold_lat1`, `pause_hold_lat2`) read the hold signal through the
+  bound hold checker to place their cycles, and `pausing` is read over APB,
+  which may lag the register by a cycle, so the edges of a pause are judged
+  from the macro ports only.
 - **Analysis windows.** A March start, a chain-SIB open or a Program while
   `analysis_busy` is 1 and the controller is idle must be refused, but the
   controller stays busy until its records are in the engine, so no test
@@ -419,8 +472,17 @@ registers behind them:
   group runs, is never reached, because no test does that. Nor is one arm of
   the fuse parser's write position (`write_started` in `shk_rep_parse`),
   which by our reading is taken when a record's last bit and the next
-  record's start bit fall in one two-bit parse step. All of these are counted
-  as missed, not excluded.
+  record's start bit fall in one two-bit parse step. The pause counter's
+  assertion logic has a branch for a code that changes during a pause, which
+  the specification leaves unspecified and no test does. All of these are
+  counted as missed, not excluded.
+- **Planted bugs on checker logic.** The draw script skips assertions but
+  not the registers that only feed them, so row M061 fell on the reference
+  count of the pause counter's assertions. No test can tell it from the
+  design, and it is closed by an equivalence proof. The reset changes gave
+  one row (M065), because their other lines (the zeroing of data while valid
+  is low, and the latch enable that names the reset) take none of the draw's
+  operators.
 - **Planted-bug draw.** The draw on the logic BIST took its files when the
   port multiplexers still sat in `shk_top`. One of its four rows fell on a
   line of the top that is not logic BIST logic (the controllers' start
@@ -476,7 +538,7 @@ registers behind them:
   line their functions read the design's ports too late. The default build
   is compiled at -O1, because its tests run 3.3 to 3.8 times faster than at
   -O0, which repays its longer build (about 4 minutes of processor time)
-  over its 183 coverage entries. The engine testbench and the builds with
+  over its 216 coverage entries. The engine testbench and the builds with
   parameters run few and short entries, so they stay at -O0 with their C++
   joined into two compile units, about 1.5 to 2 minutes each. The level
   follows from a build's options alone, so the Verilator entries of `make
@@ -498,21 +560,21 @@ of the cores and prints each stage's wall-clock and processor time. `make
 lint test elab mutants formal coverage` runs the same checks one after the
 other.
 
-The last `.ci/run` on a fresh clone with an empty HOME took 13 minutes 9
-seconds on eight cores and used 87 minutes of processor time, with 272 tests
+The last `.ci/run` on a fresh clone with an empty HOME took 13 minutes 38
+seconds on eight cores and used 92 minutes of processor time, with 294 tests
 passed:
 
 | Stage | Wall clock | Processor time |
 | --- | --- | --- |
-| coverage | 13:09 | 35:38 |
-| test | 9:04 | 25:37 |
-| mutants | 11:17 | 18:38 |
-| formal | 7:54 | 6:07 |
-| lint | 1:21 | 0:33 |
-| elab | 0:06 | 0:01 |
+| coverage | 13:35 | 39:32 |
+| test | 8:55 | 26:31 |
+| mutants | 10:03 | 20:12 |
+| formal | 5:42 | 5:09 |
+| lint | 0:55 | 0:30 |
+| elab | 0:01 | 0:01 |
 
-The same run held to two cores of that machine (`taskset -c 0,1`, which the
-stages take as two cores) passed in 48 minutes 29 seconds with 84 minutes of
+Release 1.3's run held to two cores of that machine (`taskset -c 0,1`, which
+the stages take as two cores) passed in 48 minutes 29 seconds with 84 minutes of
 processor time, against CI's limit of 120 minutes. Coverage ended last
 (48:29), after test (35:13), mutants (34:20) and formal (13:13).
 
@@ -523,6 +585,12 @@ finds a test's group by that prefix when it leaves unused groups out of a
 Verilator build. A new group's call in `shk_tb.sv` sits inside
 `` `ifndef SKIP_GROUP_TESTS `` like the others. Without that guard the group is
 simply built into every Verilator build.
+
+One test runs with `make test TEST_ARGS="--only pause_duration --out
+build/one"`, and any option of `dv/run_tests.py` can be passed the same way.
+`make mutants ROWS=M061,M062` runs only the named planted bugs and writes
+their outcomes into the result column of `doc/mutants.rst`, while `make
+mutants` runs every row, as CI does, and leaves the table as it is.
 
 `make synth` reports cells per unit and timing, `make pnr` lays out the whole
 block and prints its figures, `make equiv` proves the routed netlist equal to
