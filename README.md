@@ -573,10 +573,10 @@ passed:
 | lint | 0:55 | 0:30 |
 | elab | 0:01 | 0:01 |
 
-Release 1.3's run held to two cores of that machine (`taskset -c 0,1`, which
-the stages take as two cores) passed in 48 minutes 29 seconds with 84 minutes of
+The same run held to two cores of that machine (`taskset -c 0,1`, which the
+stages take as two cores) passed in 54 minutes 20 seconds with 90 minutes of
 processor time, against CI's limit of 120 minutes. Coverage ended last
-(48:29), after test (35:13), mutants (34:20) and formal (13:13).
+(54:17), after mutants (36:03), test (35:32) and formal (11:50).
 
 A test group is a file `dv/tests/GROUP_tests.svh` with a task
 `run_GROUP_test`, which `dv/tb/shk_tb.sv` includes and calls, and a list
