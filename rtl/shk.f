@@ -3,8 +3,8 @@ shk_sync2.sv
 shk_latch.sv
 shk_clock_gate.sv
 shk_latch_word.sv
-shk_ram_1r1w.sv
 shk_rf_1r1w.sv
+shk_ram_1r1w.sv
 shk_cfg_sib.sv
 shk_cfg_seg.sv
 shk_cfg_status.sv

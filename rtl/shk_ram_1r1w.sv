@@ -17,41 +17,32 @@ module shk_ram_1r1w #(
   output logic [WIDTH-1:0] o_rdata
 );
 
-  // Arrays above this size would go to an SRAM macro, which this wrapper does not yet map.
-  localparam int unsigned MAX_FLOP_BITS = 4096;
-
-  if (WIDTH * DEPTH > MAX_FLOP_BITS) begin : g_too_large
-    $error(
-        "shk_ram_1r1w: %0d x %0d bits exceed the %0d-bit limit for flop arrays",
-        DEPTH,
-        WIDTH,
-        MAX_FLOP_BITS
-    );
-  end
-
-  logic [WIDTH-1:0] mem_r[DEPTH];
+  logic [WIDTH-1:0] array_rdata;
   logic [WIDTH-1:0] rdata_r;
 
   // STORAGE
-  always_ff @(posedge clk) begin
-    if (i_we) begin
-      mem_r[i_waddr] <= i_wdata;
-    end
-  end
+  shk_rf_1r1w #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+  ) u_array (
+    .clk(clk),
+    .i_we(i_we),
+    .i_waddr(i_waddr),
+    .i_wdata(i_wdata),
+    .i_raddr(i_raddr),
+    .o_rdata(array_rdata)
+  );
 
   // A read of the address being written returns the old word.
   always_ff @(posedge clk) begin
     if (i_re) begin
-      rdata_r <= mem_r[i_raddr];
+      rdata_r <= array_rdata;
     end
   end
 
   assign o_rdata = rdata_r;
 
   // ASSERTIONS
-  a_waddr_range :
-  assert property (@(posedge clk) i_we |-> 32'(i_waddr) < DEPTH);
-
   a_raddr_range :
   assert property (@(posedge clk) i_re |-> 32'(i_raddr) < DEPTH);
 
