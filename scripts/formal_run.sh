@@ -1,5 +1,6 @@
 #!/bin/bash
-# Runs every proof in formal/ that the formal target lists and prints one line per proof.
+# Runs every proof in formal/ that the formal target lists, or only the listed proofs named as
+# arguments, and prints one line per proof.
 # Exits 1 if any proof fails, errors, times out, is left undecided or does not run as listed.
 set -uo pipefail
 
@@ -44,6 +45,24 @@ proofs=(
   "mutant_m049 unbounded"
   "mbc_pause unbounded"
 )
+
+# CHOSEN PROOFS
+# A name that is not in the list is an error, so that a misspelt proof is never skipped.
+if [ $# -gt 0 ]; then
+  chosen=()
+  for name in "$@"; do
+    found=
+    for entry in "${proofs[@]}"; do
+      [ "${entry%% *}" = "$name" ] && found=$entry
+    done
+    if [ -z "$found" ]; then
+      echo "formal_run: $name is not a listed proof" >&2
+      exit 1
+    fi
+    chosen+=("$found")
+  done
+  proofs=("${chosen[@]}")
+fi
 
 # Proofs run side by side, FORMAL_JOBS at a time (default one per core), and their
 # lines are printed in the order of the list, with each proof's wall-clock and processor time.
