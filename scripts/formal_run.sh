@@ -44,6 +44,7 @@ proofs=(
   "mutant_m047 unbounded"
   "mutant_m049 unbounded"
   "mbc_pause unbounded"
+  "rf_latch unbounded"
 )
 
 # CHOSEN PROOFS
