@@ -18,10 +18,17 @@ smtbmc bitwuzla
 ! sed -e '/^  \/\/ ASSERTIONS$/,/^endmodule/{/^endmodule/!d}' -e 's/^module shk_bira$/module shk_bira_m021/' mutant/shk_bira.sv > mutant_bira.sv
 ! grep -q '^module shk_bira_m021$' mutant_bira.sv
 
+# FAULT FIFO STORAGE
+# The RAM's register file is read as its cycle model, not as the latch array of rtl/, because
+# this proof runs in the single-clock mode, where the clock is free data and a word's gate
+# could stay closed through its write. The rf_latch proof shows that the latch array and the
+# cycle model give the same read data in every cycle.
+! sed 's/^module shk_rf_1r1w_cycle /module shk_rf_1r1w /' shk_rf_1r1w_cycle.sv > rf.sv
+
 # ANALYSIS ENGINE
 # The engine is the same module in both copies. Its outputs are free and shared by the two
 # copies, and the miter proves that its inputs are equal in every cycle.
-read_slang --top mutant_m021_miter shk_pkg.sv cut_shk_ram_1r1w.sv cut_shk_cfg_seg.sv cut_shk_cfg_status.sv cut_shk_bira_fifo.sv golden_bira.sv mutant_bira.sv mutant_m021_miter.sv - <<EOT
+read_slang --top mutant_m021_miter shk_pkg.sv rf.sv cut_shk_ram_1r1w.sv cut_shk_cfg_seg.sv cut_shk_cfg_status.sv cut_shk_bira_fifo.sv golden_bira.sv mutant_bira.sv mutant_m021_miter.sv - <<EOT
 module shk_bira_engine
   import shk_pkg::*;
 (
@@ -52,6 +59,8 @@ prep -top mutant_m021_miter
 [files]
 ../rtl/shk_pkg.sv
 ../rtl/shk_ram_1r1w.sv
+# proof only, in place of ../rtl/shk_rf_1r1w.sv
+shk_rf_1r1w_cycle.sv
 ../rtl/shk_cfg_seg.sv
 ../rtl/shk_cfg_status.sv
 ../rtl/shk_bira_fifo.sv

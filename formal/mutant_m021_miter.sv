@@ -133,7 +133,7 @@ module mutant_m021_miter
     if (started_r && !reset_done_r) begin
       assume (u_golden.u_fifo.u_ram.rdata_r == u_mutant.u_fifo.u_ram.rdata_r);
       for (int word = 0; word < FIFO_DEPTH; word++) begin
-        assume (u_golden.u_fifo.u_ram.mem_r[word] == u_mutant.u_fifo.u_ram.mem_r[word]);
+        assume (u_golden.u_fifo.u_ram.u_array.mem_r[word] == u_mutant.u_fifo.u_ram.u_array.mem_r[word]);
       end
     end
   end
@@ -176,7 +176,7 @@ module mutant_m021_miter
   always_comb begin
     fifo_ram_same = 1'b1;
     for (int word = 0; word < FIFO_DEPTH; word++) begin
-      fifo_ram_same &= `SAME(u_fifo.u_ram.mem_r[word]);
+      fifo_ram_same &= `SAME(u_fifo.u_ram.u_array.mem_r[word]);
     end
   end
 
