@@ -631,3 +631,86 @@ the plan's wording changed.
        area aim.
      - ``make synth`` (the controllers' cells against release 1.3),
        ``make pnr`` (logic area at most 1.61 mm²)
+
+Review of the latch candidate store and the whole-block random test
+-------------------------------------------------------------------
+
+The plan for holding the analysis engines' candidate stores in latches and
+for a random test of the whole block was reviewed once before any design
+work, by one reader with the requirements and the whole plan. The plan
+already holds every fix below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 32 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+   * - C1
+     - medium
+     - Controller 2 (``N`` = 1,024) with a retention cell of ``T`` = 8,192
+       and a short pause of 4,000, and in the same group a memory with
+       three I/Os stuck, uploading to the pins. Each failing read holds the
+       controller about 7 cycles, so the cell at address 900 waits about
+       12,200 cycles instead of about 5,900 and flips. A C model that times
+       the accesses from the stated rules alone predicts no failure, and
+       every March, analysis and entry check then mismatches.
+     - A seed places a retention cell only on a controller whose run cannot
+       hold, or the C model takes the access times that the memory model
+       saw, and those times are checked against the stated rules where
+       nothing held.
+     - ``rand_block``, on the seeds that place retention cells beside
+       failing memories or diagnosis (``make rand-sweep``)
+   * - C2
+     - medium
+     - Serial mode, node 3 with compare off, and controller 1 uploading to
+       the pins. The return path of pin pair 0 carries the entries, node
+       3's responses never reach the pins, and the returned-stream check
+       fails on every slice.
+     - A seed draws the pin target only where pin pair 0 carries no pattern
+       set, and the memory target otherwise.
+     - ``rand_block``, whose scenario draw takes the pins only with pin
+       pair 0 free, with seeds of both kinds in ``dv/tests/rand.list``
+   * - C3
+     - medium
+     - A word opens on the clock edge at which the write register, the slot
+       status and the solution register sample data read from it. With a
+       blocking latch model, slot A's latches can take the write register's
+       old word (slot C's) before the write register samples, so slot A
+       ends with candidates built from slot C's word, depending on the
+       simulator's order of events.
+     - The latch model updates with a nonblocking assignment, written with
+       an event list because one simulator runs a nonblocking assignment in
+       ``always_latch`` as a blocking one. The wrapper's test samples its
+       read data with a flop at the opening edge in both simulators.
+     - ``rf_directed`` and ``rf_random`` in both simulators (a copy with
+       blocking latches fails every entry of the second simulator), the
+       engine's testbench
+   * - C4
+     - medium
+     - In the single-clock proof mode the clock is free data, so a proof
+       can keep a word's gate closed, skip a write, and report a repair
+       that leaves a fault uncovered. The wrapper's gate latch and write
+       register also start in any state, so a latch-to-flop proof differs
+       from the first cycle.
+     - The wrapper's proof runs in the multiclock mode with the gates'
+       initial state constrained closed. The engine, hold and M021 proofs
+       read a cycle model of the register file from a proof-only file
+       list.
+     - ``make formal`` (``rf_latch``, ``bira_engine``, ``hold``,
+       ``hold_cover``, ``mutant_m021``)
+   * - C5
+     - low
+     - One gate per word would drive 234 latch enables, about 36 times the
+       load that release 1.3 allows a gate. At the released bits per gate a
+       word needs about 36 gates, so the saving is about 0.068 mm², not
+       0.09 to 0.1, which leaves about 0.01 mm² below the 1.54 mm² aim.
+     - A word's enables are split over gates within the released drive
+       limit, or one gate drives a buffered gated net with the tree's delay
+       in the timing budget. The saving is restated as 0.07 to 0.09 mm², and
+       the aim stays at 1.54 mm².
+     - ``make synth`` (engine cells and area), ``make pnr`` (logic area at
+       most 1.54 mm², no negative slack at both corners)
