@@ -9,15 +9,17 @@ DESIGN = "shk_top"
 VARIANT = "base"
 CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold")
-PATH_KINDS = ("worst", "gate", "loop", "reset", "index", "walk")
-HOLD_CLASSES = ("memory", "chain", "gated", "enable", "ungated", "other", "untimed")
+PATH_KINDS = ("worst", "gate", "loop", "reset", "write", "update")
+HOLD_CLASSES = ("memory", "chain", "gated", "latch", "enable", "ungated", "other", "untimed")
 PORT_CLASSES = ("memory", "other")
 GATE_CELL = "sg13g2_lgcp_1"
 
-# Release 1.2, make pnr
+# Releases 1.2 and 1.4, make pnr
 RELEASE_CELLS = 128296
 RELEASE_AREA = 1.89e6
-AREA_AIM = 1.61e6
+PREVIOUS_CELLS = 96307
+PREVIOUS_AREA = 1.598e6
+AREA_AIM = 1.54e6
 
 # End points within this much of the repair's aim count for the hold margin.
 NEAR_AIM = 0.1
@@ -36,7 +38,7 @@ def read(path):
 
 def parse_figures(text, path):
     """Read the figures written by the final report hook, one key a line."""
-    figures = {"open_net": [], "paths": {}, "repair": {}}
+    figures = {"open_net": [], "paths": {}, "repair": {}, "latches": {}, "setup_check": []}
     for number, line in enumerate(text.splitlines(), 1):
         words = line.split()
         where = f"{path}:{number}"
@@ -54,8 +56,16 @@ def parse_figures(text, path):
                 figures["open_net"].append(words[1])
             elif key == "erc" and len(words) == 4:
                 figures["erc"] = tuple(int(word) for word in words[1:])
-            elif key == "gates" and len(words) == 3:
-                figures["gates"] = (int(words[1]), int(words[2]))
+            elif key == "gates" and len(words) == 4:
+                figures["gates"] = tuple(int(word) for word in words[1:])
+            elif key == "latches" and len(words) == 3:
+                figures["latches"][words[1]] = int(words[2])
+            elif key == "write_registers" and len(words) == 2:
+                figures["write_registers"] = int(words[1])
+            elif key == "setup_checks" and len(words) == 2:
+                figures["setup_checks"] = int(words[1])
+            elif key == "setup_check" and len(words) > 1:
+                figures["setup_check"].append(" ".join(words[1:]))
             elif key == "repair" and len(words) == 6 and words[1] in HOLD_CLASSES:
                 figures["repair"][words[1]] = (int(words[2]), float(words[3]),
                                                int(words[4]), float(words[5]))
@@ -74,7 +84,7 @@ def parse_figures(text, path):
                 raise ValueError
         except ValueError:
             raise ReportError(f"{where}: cannot read '{line}'") from None
-    for key in ("cells", "area", "nets", "erc", "gates"):
+    for key in ("cells", "area", "nets", "erc", "gates", "setup_checks", "write_registers"):
         if key not in figures:
             raise ReportError(f"{path} has no '{key}' line")
     for hold_class in HOLD_CLASSES:
@@ -98,8 +108,8 @@ def expected_paths():
             yield "gate", corner, check
             yield "loop", corner, check
             yield "reset", corner, check
-        yield "index", corner, "setup"
-        yield "walk", corner, "setup"
+            yield "write", corner, check
+            yield "update", corner, check
 
 
 def parse_hold(text, path):
@@ -196,6 +206,18 @@ def router_violations(log_path, drc_path):
     return count
 
 
+def latch_borrow(text):
+    """Borrowed time of each latch path, as corner, actual and largest borrow."""
+    borrows = []
+    for block in re.split(r"^Startpoint:", text, flags=re.M)[1:]:
+        corner = re.search(r"^Corner: (\w+)$", block, re.M)
+        actual = re.search(r"^actual time borrow\s+(-?\d+\.\d+)$", block, re.M)
+        largest = re.search(r"^max time borrow\s+(-?\d+\.\d+)$", block, re.M)
+        if corner and actual and largest:
+            borrows.append((corner.group(1), float(actual.group(1)), float(largest.group(1))))
+    return borrows
+
+
 def path_line(label, path):
     if path is None:
         return f"  {label:<28} no timed path"
@@ -229,6 +251,7 @@ def main():
             if kind not in estimate[0]:
                 raise ReportError(f"{estimate_path} has no 'aim {kind}' line")
         aims = estimate[0]
+        borrows = latch_borrow(read(reports / "6_latch_paths.rpt"))
         drift = hold_drift(estimate, parse_hold(read(routed_path), routed_path))
     except ReportError as error:
         print(f"pnr: {error}")
@@ -239,7 +262,9 @@ def main():
     signal_nets, routed_nets = figures["nets"]
     slew, capacitance, fanout = figures["erc"]
     paths = figures["paths"]
-    gates, gated_registers = figures["gates"]
+    gates, gated_registers, gated_latches = figures["gates"]
+    latches = sum(figures["latches"].values())
+    latch_cells = ", ".join(f"{count} {master}" for master, count in sorted(figures["latches"].items()))
     repair = figures["repair"]
     delays = sum(repair[name][0] for name in HOLD_CLASSES)
     delay_area = sum(repair[name][1] for name in HOLD_CLASSES)
@@ -254,9 +279,13 @@ def main():
         f" {100 * (logic_cells / RELEASE_CELLS - 1):+.1f} % cells,"
         f" {100 * (cell_area / RELEASE_AREA - 1):+.1f} % area"
         f" (aim at most {AREA_AIM / 1e6:.2f} mm2)",
+        f"release 1.4      {PREVIOUS_CELLS} cells and {PREVIOUS_AREA / 1e6:.3f} mm2:"
+        f" {100 * (logic_cells / PREVIOUS_CELLS - 1):+.1f} % cells,"
+        f" {100 * (cell_area / PREVIOUS_AREA - 1):+.1f} % area",
         f"utilization      {utilization:.1f} % of the core",
         f"clock gates      {gates} {GATE_CELL} (synthesis wrote {synthesized_gates}),"
-        f" {gated_registers} registers behind them",
+        f" {gated_registers} registers and {gated_latches} latches behind them",
+        f"latches          {latches} ({latch_cells or 'none'})",
         f"hold repair      {delays} delay cells ({delay_area:.1f} um2),"
         f" {buffers} hold buffers ({buffer_area:.1f} um2)",
         "  by end point class   delay cells         um2   buffers       um2",
@@ -298,10 +327,26 @@ def main():
     for corner in CORNERS:
         for check in CHECKS:
             lines.append(path_line(f"{corner} {check}", paths[("reset", corner, check)]))
-    lines.append("paths to watch")
+    lines.append("latch arrays: write register into the open latches (zero setup slack where"
+                 " a latch borrows)")
     for corner in CORNERS:
-        lines.append(path_line(f"read data to index, {corner}", paths[("index", corner, "setup")]))
-        lines.append(path_line(f"walk to OTP address, {corner}", paths[("walk", corner, "setup")]))
+        for check in CHECKS:
+            lines.append(path_line(f"{corner} {check}", paths[("write", corner, check)]))
+    for corner in CORNERS:
+        found = [(actual, largest) for name, actual, largest in borrows if name == corner]
+        if found:
+            actual, largest = max(found)
+            lines.append(f"  {corner} borrow                  {actual:8.3f} ns of at most {largest:.3f} ns")
+        else:
+            lines.append(f"  {corner} borrow                  none, the data arrives before the latch opens")
+    lines.append(f"latch arrays: read through the latches into the {figures['write_registers']}"
+                 " write registers, with the borrowed time")
+    for corner in CORNERS:
+        for check in CHECKS:
+            lines.append(path_line(f"{corner} {check}", paths[("update", corner, check)]))
+    lines.append(f"timer checks     {figures['setup_checks']} warnings of check_setup")
+    for warning in figures["setup_check"]:
+        lines.append(f"  {warning}")
     print("\n".join(lines))
 
     failures = []
@@ -323,6 +368,19 @@ def main():
                 failures.append(f"no clock gate enable is timed for {check} at the {corner} corner")
             elif path is not None and path["slack"] < 0:
                 failures.append(f"clock gate enable {check} slack is negative at the {corner} corner")
+    if figures["setup_checks"]:
+        failures.append(f"the timer's constraint checks give {figures['setup_checks']} warnings,"
+                        " such as unconstrained end points")
+    if not gated_latches:
+        failures.append("no latch sits behind a clock gate, so the register-file arrays are missing")
+    for kind, name in (("write", "write register to latch"), ("update", "latch to register")):
+        for corner in CORNERS:
+            for check in CHECKS:
+                path = paths[(kind, corner, check)]
+                if path is None:
+                    failures.append(f"no {name} path is timed for {check} at the {corner} corner")
+                elif path["slack"] < 0:
+                    failures.append(f"{name} {check} slack is negative at the {corner} corner")
     if gates != synthesized_gates:
         failures.append(f"synthesis wrote {synthesized_gates} clock gates, the layout holds {gates}")
     if cell_area > AREA_AIM:

@@ -107,7 +107,28 @@ foreach inst [$block getInsts] {
   }
   dict set repair $class [list $delays $delay_area $buffers $buffer_area]
 }
-puts $report [format "gates %d %d" $gate_count [dict size $gated]]
+# Latches by cell, and the registers and latches behind the gates
+set gated_latches {}
+set gated_flops 0
+dict for {name _} $gated {
+  set inst [$block findInst $name]
+  if {[is_latch_master [[$inst getMaster] getName]]} {
+    lappend gated_latches $inst
+  } else {
+    incr gated_flops
+  }
+}
+set latch_masters [dict create]
+foreach inst [$block getInsts] {
+  set master [[$inst getMaster] getName]
+  if {[is_latch_master $master]} {
+    dict incr latch_masters $master
+  }
+}
+puts $report [format "gates %d %d %d" $gate_count $gated_flops [llength $gated_latches]]
+dict for {master count} $latch_masters {
+  puts $report [format "latches %s %d" $master $count]
+}
 dict for {class counts} $repair {
   puts $report [format "repair %s %d %.1f %d %.1f" $class {*}$counts]
 }
@@ -144,6 +165,20 @@ foreach name $open_nets {
 puts $report [format "erc %d %d %d" [sta::max_slew_violation_count] \
   [sta::max_capacitance_violation_count] [sta::max_fanout_violation_count]]
 
+# CONSTRAINT CHECKS
+# The timer's own checks: unconstrained end points (latch data pins among
+# them), clock pins of registers and latches without a clock, loops and the
+# rest. Each warning is one line of the report, and the report fails on any.
+set checks_file [file join $::env(REPORTS_DIR) 6_check_setup.rpt]
+check_setup -verbose > $checks_file
+set channel [open $checks_file]
+set warnings [regexp -all -inline -line {^Warning: .*$} [read $channel]]
+close $channel
+puts $report [format "setup_checks %d" [llength $warnings]]
+foreach warning $warnings {
+  puts $report "setup_check [string map {"\n" " "} $warning]"
+}
+
 # TIMING
 # Each path line gives its kind, corner, check, slack, start point, end point
 # and the cells on the path.
@@ -178,11 +213,34 @@ proc report_path {report kind corner check paths} {
     [get_full_name [get_property $path endpoint]] [path_cells $path]]
 }
 
+# Data pins of the latches behind the gates. A path into an open latch borrows
+# the time it needs and ends there with zero slack, and the path that leaves
+# the latch carries what it borrowed. These pins are watched apart below, so
+# that the worst path is one that ends at a register, port or gate.
+set latch_data_pins {}
+set latch_output_pins {}
+foreach inst $gated_latches {
+  set cell [sta::db_to_sta_inst $inst]
+  lappend latch_data_pins [get_pins -of_objects $cell -filter "lib_pin_name == D"]
+  lappend latch_output_pins [get_pins -of_objects $cell -filter "direction == output"]
+}
+set other_ends [sta::endpoints]
+if {[llength $latch_data_pins] > 0} {
+  set latch_pin_names [dict create]
+  foreach pin $latch_data_pins {
+    dict set latch_pin_names [get_full_name $pin] 1
+  }
+  set other_ends [lmap pin $other_ends {
+    expr {[dict exists $latch_pin_names [get_full_name $pin]] ? [continue] : $pin}
+  }]
+}
+
 set checks {setup max hold min}
 foreach corner {slow fast} {
   foreach {check delay} $checks {
     report_path $report worst $corner $check \
-      [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 -sort_by_slack]
+      [find_timing_paths -to $other_ends -path_delay $delay -corner $corner -group_path_count 1 \
+        -sort_by_slack]
   }
 }
 
@@ -217,33 +275,69 @@ foreach corner {slow fast} {
   }
 }
 
-# Paths that synthesis names to watch
-proc cells_named {pattern} {
-  set found {}
-  foreach cell [get_cells -hierarchical *] {
-    if {[string match $pattern [get_full_name $cell]]} {
-      lappend found $cell
+# LATCH ARRAYS
+# The write register reaches the open latches within the high phase, and the
+# read through them and the update back into the write register take one
+# period. The write registers are found from the latch data pins, through any
+# buffers. A missing path fails the report.
+proc data_driver {iterm} {
+  set net [$iterm getNet]
+  while {$net ne "NULL"} {
+    set driver ""
+    foreach other [$net getITerms] {
+      if {[$other isOutputSignal]} {
+        set driver [$other getInst]
+      }
     }
+    if {$driver eq "" || [[$driver getMaster] isSequential]} {
+      return $driver
+    }
+    set inputs [lmap term [$driver getITerms] {
+      expr {[$term isInputSignal] ? $term : [continue]}
+    }]
+    if {[llength $inputs] != 1} {
+      return ""
+    }
+    set net [[lindex $inputs 0] getNet]
   }
-  return $found
+  return ""
 }
 
-set index_registers [cells_named {*u_mbc/index_r*}]
-set walk_registers [cells_named {*u_walk.field_r*}]
-set otp_address_registers [cells_named {*u_otp.addr_r*}]
+set write_registers [dict create]
+foreach inst $gated_latches {
+  set driver [data_driver [$inst findITerm D]]
+  if {$driver ne "" && ![is_latch_master [[$driver getMaster] getName]]} {
+    dict set write_registers [$driver getName] $driver
+  }
+}
+set flop_data_pins {}
+dict for {name inst} $write_registers {
+  lappend flop_data_pins [get_pins -of_objects [sta::db_to_sta_inst $inst] -filter "lib_pin_name == D"]
+}
+puts $report [format "write_registers %d" [dict size $write_registers]]
+set borrow_file [file join $::env(REPORTS_DIR) 6_latch_paths.rpt]
+close [open $borrow_file w]
 foreach corner {slow fast} {
-  set paths {}
-  if {[llength $index_registers] > 0} {
-    set paths [find_timing_paths -from [get_ports i_mem_rdata*] -to $index_registers \
-      -path_delay max -corner $corner -sort_by_slack]
+  foreach {check delay} $checks {
+    set paths {}
+    if {[llength $latch_data_pins] > 0} {
+      set paths [find_timing_paths -to $latch_data_pins -path_delay $delay -corner $corner \
+        -sort_by_slack]
+    }
+    report_path $report write $corner $check $paths
+    set paths {}
+    if {[llength $latch_output_pins] > 0 && [llength $flop_data_pins] > 0} {
+      set paths [find_timing_paths -through $latch_output_pins -to $flop_data_pins \
+        -path_delay $delay -corner $corner -sort_by_slack]
+    }
+    report_path $report update $corner $check $paths
+    if {[llength $latch_data_pins] > 0 && [llength $flop_data_pins] > 0} {
+      report_checks -to $latch_data_pins -path_delay $delay -corner $corner -format full_clock \
+        -digits 3 >> $borrow_file
+      report_checks -through $latch_output_pins -to $flop_data_pins -path_delay $delay \
+        -corner $corner -format full_clock -digits 3 >> $borrow_file
+    }
   }
-  report_path $report index $corner setup $paths
-  set paths {}
-  if {[llength $walk_registers] > 0 && [llength $otp_address_registers] > 0} {
-    set paths [find_timing_paths -from $walk_registers -to $otp_address_registers \
-      -path_delay max -corner $corner -sort_by_slack]
-  }
-  report_path $report walk $corner setup $paths
 }
 
 close $report

@@ -3,13 +3,18 @@
 #   memory   memory-port outputs (o_mem_*)
 #   chain    setup-network segment bits and repair-chain shadow bits
 #   gated    other registers clocked through a clock gate
+#   latch    latches opened through a clock gate (the register-file arrays)
 #   enable   enables of the clock gates
 #   ungated  other registers on the main clock
 #   other    other ports and the TDO latches
-set ::hold_classes {memory chain gated enable ungated other}
+set ::hold_classes {memory chain gated latch enable ungated other}
 set ::clock_gate_master sg13g2_lgcp_1
 
-# Registers behind the gates, through the tree that the layout builds there
+proc is_latch_master {master} {
+  return [string match {sg13g2_dl[hl]*} $master]
+}
+
+# Registers and latches behind the gates, through the tree that the layout builds there
 proc gated_registers {block} {
   set gated [dict create]
   foreach inst [$block getInsts] {
@@ -44,8 +49,8 @@ proc register_class {name master gated} {
   if {$master eq $::clock_gate_master} {
     return enable
   }
-  if {[string match {sg13g2_dl[hl]*} $master]} {
-    return other
+  if {[is_latch_master $master]} {
+    return [expr {[dict exists $gated $name] ? "latch" : "other"}]
   }
   if {[string match *shift_r* $name] || [string match *shadow_r* $name]} {
     return chain
