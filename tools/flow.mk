@@ -18,9 +18,14 @@ SIM_DPI_LIB := -sv_lib {lib}
 export SIM_NAME SIM_CHECK SIM_RUN SIM_RANDOM_INIT SIM_DPI_LIB
 
 # ELABORATION CHECK
-# The TAP output latch is the one intended latch, so its wrapper is a black box
-# here and every other latch is refused.
-ELAB_CHECK := gatesyn lint --top $(TOP) --rules chip --no-latches --blackbox shk_latch
+# The intended latches sit behind wrappers: the TAP output latch, the latch words
+# of the register file and the clock gate. These are black boxes here, and every
+# other latch is refused. The check defines SYNTHESIS, under which the clock-gate
+# wrapper places the library's gate, which the check has no library for, so the
+# macro is taken back.
+ELAB_BOXES := shk_latch shk_latch_word shk_clock_gate
+ELAB_CHECK := gatesyn lint --top $(TOP) --rules chip --no-latches -U SYNTHESIS \
+  $(addprefix --blackbox ,$(ELAB_BOXES))
 
 build/elab/%.log: FORCE
 	@mkdir -p $(@D)

@@ -30,8 +30,9 @@ $(SYNTH_NETLIST): $(RTL_FILES) syn/shk.sdc
 
 # The netlist holds no parameters and the default memory table, so every test
 # runs on that table, with the cell models' timing off and registers from x.
-# The flip-flops come from a copy of the cell models in which their outputs change
-# 10 ps after the edge, behind every gated clock of that step.
+# The flip-flops, and the latches that clock gates open, come from a copy of the
+# cell models in which their outputs change 10 ps after the edge, behind every
+# gated clock of that step.
 gate: $(or $(NETLIST),$(SYNTH_NETLIST))
 	@rm -rf $(GATE_OUT)
 	@mkdir -p $(GATE_OUT)

@@ -7,6 +7,7 @@ import sys
 TOP = "shk_top"
 GATES = "shk_top_gates"
 LATE_CELLS = "cells_late.v"
+GATE_CELL = "sg13g2_lgcp_1"
 
 
 def fail(message):
@@ -34,7 +35,7 @@ def netlist_ports(text):
     return start, re.findall(r"^\s*(?:input|output|inout)\s+(?:\[[^\]]+\]\s*)?(\w+)\s*;", body, re.M)
 
 
-def write_wrapper(args):
+def write_wrapper(args, late_latches, pins):
     # The testbench sets the RTL's parameters, which a netlist lacks. The netlist's top
     # is renamed, and a shk_top with the RTL's header wraps it and stops the run
     # unless every parameter keeps the default that the netlist was built with.
@@ -47,6 +48,9 @@ def write_wrapper(args):
         fail(f"the ports differ from the RTL's: missing {missing}, extra {extra}")
 
     renamed = text[:start.start()] + f"module {GATES}(" + text[start.end():]
+    renamed, moved, kept = late_array_latches(renamed, late_latches, pins)
+    print(f"gate_netlist: {moved} latches behind clock gates take the late latch cells,"
+          f" {kept} other latches keep the kit's")
     with open(os.path.join(args.out, f"{GATES}.v"), "w") as handle:
         handle.write(renamed)
 
@@ -68,34 +72,126 @@ def write_wrapper(args):
     print(f"gate_netlist: {len(rtl_ports)} ports, {len(parameters)} parameters checked")
 
 
+def delay_state(module, match, delay):
+    indent, state = match.group(1), match.group(4)
+    late = [f"{indent}wire {state}_edge;",
+            f"{indent}{match.group(2)}{match.group(3)}{state}_edge{match.group(5)}",
+            f"{indent}buf #({delay}) ({state}, {state}_edge);"]
+    return module[:match.start()] + "\n".join(late) + module[match.end():]
+
+
 def write_late_cells(args):
     # A gated register sees its clock a few events after the ungated ones in a run
     # without delays, when an ungated register may already have changed its data.
     # Every flip-flop's state therefore reaches its outputs a short delay after its
-    # edge, once all clocks of that step have arrived. Latches and the clock gate's
-    # latch stay as the kit writes them.
+    # edge, once all clocks of that step have arrived. A latch of a register-file
+    # array opens on a gated clock in the same step as the registers that read it,
+    # so the latch cells get a late copy (name_late) for those instances. Other
+    # latches and the clock gate's latch stay as the kit writes them.
     text = open(args.cells).read()
     register = re.compile(r"^([ \t]*)(ihp_dff\w*)(\s*\(\s*)(\w+)(\s*,.*;)[ \t]*$", re.M)
+    latch = re.compile(r"^([ \t]*)(ihp_latch\w*)(\s*\(\s*)(\w+)(\s*,.*;)[ \t]*$", re.M)
     modules = re.split(r"(?=^module\s)", text, flags=re.M)
     changed = []
+    late_latches = []
     for index, module in enumerate(modules):
+        name = re.match(r"module\s+(\w+)", module)
         found = list(register.finditer(module))
-        if not found:
+        if found:
+            if len(found) != 1:
+                fail(f"{args.cells}: a cell holds {len(found)} flip-flop primitives")
+            modules[index] = delay_state(module, found[0], args.clock_to_q)
+            changed.append(name.group(1))
             continue
-        if len(found) != 1:
-            fail(f"{args.cells}: a cell holds {len(found)} flip-flop primitives")
-        match = found[0]
-        indent, state = match.group(1), match.group(4)
-        late = [f"{indent}wire {state}_edge;",
-                f"{indent}{match.group(2)}{match.group(3)}{state}_edge{match.group(5)}",
-                f"{indent}buf #({args.clock_to_q}) ({state}, {state}_edge);"]
-        modules[index] = module[:match.start()] + "\n".join(late) + module[match.end():]
-        changed.append(re.match(r"module\s+(\w+)", module).group(1))
+        found = list(latch.finditer(module))
+        if found and is_data_latch(name.group(1)):
+            if len(found) != 1:
+                fail(f"{args.cells}: a cell holds {len(found)} latch primitives")
+            late = delay_state(module, found[0], args.clock_to_q)
+            late = re.sub(r"^module\s+(\w+)", r"module \1_late", late, count=1)
+            modules[index] = module + late
+            late_latches.append(name.group(1))
     if not changed:
         fail(f"{args.cells} holds no flip-flop")
+    if not late_latches:
+        fail(f"{args.cells} holds no latch")
     with open(os.path.join(args.out, LATE_CELLS), "w") as handle:
         handle.write("".join(modules))
-    print(f"gate_netlist: {len(changed)} flip-flop cells with outputs {args.clock_to_q} ns after the edge")
+    print(f"gate_netlist: {len(changed)} flip-flop cells with outputs {args.clock_to_q} ns after the edge,"
+          f" and late copies of {len(late_latches)} latch cells")
+    return late_latches, cell_pins(text)
+
+
+def is_data_latch(name):
+    return name.startswith("sg13g2_dl") and not name.startswith("sg13g2_dlygate")
+
+
+def cell_pins(text):
+    """Outputs of every cell of the models, and the cells that only pass or invert one input."""
+    outputs = {}
+    passing = set()
+    for module in re.split(r"(?=^module\s)", text, flags=re.M):
+        name = re.match(r"module\s+(\w+)", module)
+        if not name:
+            continue
+        ports = {}
+        for direction, names in re.findall(r"^\s*(input|output)\s+([^;]+);", module, re.M):
+            for port in re.findall(r"\w+", names):
+                ports[port] = direction
+        outputs[name.group(1)] = {port for port, direction in ports.items() if direction == "output"}
+        body = module.split("specify")[0]
+        primitives = re.findall(r"^\s*(\w+)\s*(?:#\S+\s*)?\(", body, re.M)
+        inputs = [port for port, direction in ports.items() if direction == "input"]
+        if len(inputs) == 1 and len(outputs[name.group(1)]) == 1 and set(primitives) <= {"buf", "not"}:
+            passing.add(name.group(1))
+    return outputs, passing
+
+
+INSTANCE = re.compile(r"^\s*(\w+)\s+(\\\S+|\w+)\s*\((.*?)\);", re.M | re.S)
+PIN = re.compile(r"\.(\w+)\s*\(\s*(.*?)\s*\)\s*(?=,|$)", re.S)
+
+
+def late_array_latches(text, late_latches, pins):
+    """Moves every latch whose enable comes from a clock gate, through buffers and inverters
+    of the clock tree, to the late copy of its cell."""
+    outputs, passing = pins
+    pieces = re.split(r"(?=^module\s)", text, flags=re.M)
+    moved = 0
+    kept = 0
+    for index, module in enumerate(pieces):
+        drivers = {}
+        instances = []
+        for match in INSTANCE.finditer(module):
+            cell = match.group(1)
+            if cell in ("module", "input", "output", "wire", "assign"):
+                continue
+            connections = dict(PIN.findall(match.group(3)))
+            instances.append((match, cell, connections))
+            for pin in outputs.get(cell, ()):
+                if connections.get(pin):
+                    drivers[connections[pin]] = (cell, connections)
+        renames = []
+        for match, cell, connections in instances:
+            if cell not in late_latches:
+                continue
+            net = connections.get("GATE")
+            seen = set()
+            while net in drivers and drivers[net][0] in passing and net not in seen:
+                seen.add(net)
+                driver, driver_pins = drivers[net]
+                net = next(value for pin, value in driver_pins.items() if pin not in outputs[driver])
+            if net in drivers and drivers[net][0] == GATE_CELL:
+                renames.append(match)
+            else:
+                kept += 1
+        parts = []
+        last = 0
+        for match in renames:
+            parts += [module[last:match.end(1)], "_late"]
+            last = match.end(1)
+        pieces[index] = "".join(parts) + module[last:]
+        moved += len(renames)
+    return "".join(pieces), moved, kept
 
 
 def main():
@@ -111,8 +207,8 @@ def main():
     if float(args.clock_to_q) < 0.01:
         fail("the flip-flop outputs need a delay of at least 0.01 ns")
     os.makedirs(args.out, exist_ok=True)
-    write_wrapper(args)
-    write_late_cells(args)
+    late_latches, pins = write_late_cells(args)
+    write_wrapper(args, late_latches, pins)
 
 
 if __name__ == "__main__":

@@ -36,7 +36,7 @@ kept_units "$list"
 # SYNTHESIS
 # The reports of an earlier run must not stand in for those of this one.
 mkdir -p "$out"
-rm -f "$out"/{results,cells,estimate,worst_path,reset_path,hold_loop,tap_path,report}.txt "$out/$top.v"
+rm -f "$out"/{results,cells,estimate,worst_path,latch_path,latch_loop,reset_path,hold_loop,tap_path,report}.txt "$out/$top.v"
 log=$out/synth.log
 if ! gatesyn "$tools/synth.tcl" "$out" "$top" "$list" "$lib" "$lef" "$sdc" "$threads" \
   "${keep[@]}" >"$log" 2>&1; then
@@ -74,8 +74,13 @@ def read(name):
         problems.append(f"{name} was not written")
         return ""
 
-# Own cells of every module, without its kept children
+# Largest engine and whole block of release 1.4, in cells and um2
+RELEASE_ENGINE = (7154, 150096.7)
+RELEASE_BLOCK = (71713, 1333161.4)
+
+# Own cells and area of every module, without its kept children
 own = {}
+module_area = {}
 module = None
 for line in read("cells.txt").splitlines():
     header = re.match(r"=== (.+?) ===", line)
@@ -83,6 +88,10 @@ for line in read("cells.txt").splitlines():
         module = None if header.group(1) == "design hierarchy" else header.group(1)
         if module:
             own[module] = 0
+        continue
+    area = re.match(r"\s+Chip area for module '\\?(\S+)': ([\d.]+)", line)
+    if area:
+        module_area[area.group(1)] = float(area.group(2))
         continue
     cell = re.match(r"\s+(\d+)\s+[\d.]+\s+(\S+)\s*$", line)
     if module and cell and cell.group(2) != "cells":
@@ -248,7 +257,21 @@ for line in read(f"{top}.v").splitlines():
         cell[2][pin.group(1)] = pin.group(2).strip()
 
 gate_cell = "sg13g2_lgcp_1"
+# The clock-gate wrapper names its gate cell u_cell, and synthesis names its own gates
+# clockgate.
+wrapper_gate = re.compile(r"(^|\.)u_cell$")
+
+def is_register(kind):
+    return kind.startswith("sg13g2_df")
+
+# A gated clock may open only the latches that are open while GATE is high.
+def is_latch(kind):
+    return kind.startswith("sg13g2_dl") and not kind.startswith("sg13g2_dlygate")
+
+FIGURES = ("gates", "wrapper_gates", "gated", "registers", "latches", "gated_latches",
+           "most", "most_wrapper", "reset_gated", "reset_any")
 gating = {}
+latch_cells = {}
 for name, cells in modules.items():
     drivers = {}
     for kind, instance, pins in cells:
@@ -258,26 +281,41 @@ for name, cells in modules.items():
     gates = {pins.get("GCLK"): (instance, pins.get("GATE")) for kind, instance, pins in cells
              if kind == gate_cell}
     registers = [(instance, pins) for kind, instance, pins in cells
-                 if kind.startswith("sg13g2_df") and "CLK" in pins]
+                 if is_register(kind) and "CLK" in pins]
+    latches = [(instance, pins) for kind, instance, pins in cells if is_latch(kind)]
+    for kind, _, _ in cells:
+        if is_latch(kind):
+            latch_cells[kind] = latch_cells.get(kind, 0) + 1
     behind = {clock: [] for clock in gates}
+    latches_behind = {clock: [] for clock in gates}
     for instance, pins in registers:
         if pins["CLK"] in behind:
             behind[pins["CLK"]].append((instance, pins))
+    for instance, pins in latches:
+        if pins.get("GATE") in latches_behind:
+            latches_behind[pins["GATE"]].append((instance, pins))
+
+    # A gated clock may reach register clocks and the enables of latches that open while
+    # it is high, and nothing else.
     for kind, instance, pins in cells:
-        if kind == gate_cell:
-            continue
         for pin, net in pins.items():
-            if kind.startswith("sg13g2_df") and pin == "CLK":
+            if (is_register(kind) and pin == "CLK") or (is_latch(kind) and pin == "GATE"):
+                continue
+            if kind == gate_cell and pin == "GCLK":
                 continue
             for clock in set(re.findall(r"[^\s{},]+", net)) & gates.keys():
                 problems.append(f"{name}: the gated clock of {gates[clock][0]} reaches "
-                                f"{instance}.{pin}, which is not a register clock")
+                                f"{instance}.{pin}, which is neither a register clock nor "
+                                f"a latch enable")
     for clock, (instance, _) in gates.items():
-        if not behind[clock]:
-            problems.append(f"{name}: clock gate {instance} drives no register")
+        if not behind[clock] and not latches_behind[clock]:
+            problems.append(f"{name}: clock gate {instance} drives no register and no latch")
+        if behind[clock] and latches_behind[clock]:
+            problems.append(f"{name}: clock gate {instance} drives both registers and latches")
 
     # Reset check: with i_rst_n low and every other input and register unknown, a register
-    # whose data is then known has a reset, and its gate must be open.
+    # whose data is then known has a reset, and its gate must be open. Latches have no reset
+    # and are left out.
     known = {}
 
     def value(net):
@@ -303,43 +341,80 @@ for name, cells in modules.items():
                             f"{reset[0]} and {len(reset) - 1} more registers miss their reset")
         reset_gated += len(reset)
     reset_any = sum(1 for _, pins in registers if value(pins.get("D")) is not None)
-    gating[name] = (len(gates), sum(len(v) for v in behind.values()), len(registers),
-                    max([len(v) for v in behind.values()], default=0), reset_gated, reset_any)
+    wrapper = [clock for clock, (instance, _) in gates.items() if wrapper_gate.search(instance)]
+    synthesis = [clock for clock in gates if clock not in wrapper]
+    gating[name] = {
+        "gates": len(gates),
+        "wrapper_gates": len(wrapper),
+        "gated": sum(len(v) for v in behind.values()),
+        "registers": len(registers),
+        "latches": len(latches),
+        "gated_latches": sum(len(v) for v in latches_behind.values()),
+        "most": max([len(behind[clock]) + len(latches_behind[clock]) for clock in synthesis],
+                    default=0),
+        "most_wrapper": max([len(behind[clock]) + len(latches_behind[clock]) for clock in wrapper],
+                            default=0),
+        "reset_gated": reset_gated,
+        "reset_any": reset_any,
+    }
 
-# Gates, gated registers, registers, most behind one gate, gated registers with a reset and
-# registers with a reset
 def gating_total(name):
-    total = list(gating.get(name, (0, 0, 0, 0, 0, 0)))
+    total = dict(gating.get(name, dict.fromkeys(FIGURES, 0)))
     for _, child in children.get(name, []):
         below = gating_total(child)
-        for figure in (0, 1, 2, 4, 5):
-            total[figure] += below[figure]
-        total[3] = max(total[3], below[3])
-    return tuple(total)
+        for figure in FIGURES:
+            if figure.startswith("most"):
+                total[figure] = max(total[figure], below[figure])
+            else:
+                total[figure] += below[figure]
+    return total
+
+def area_of(name):
+    return module_area.get(name, 0.0) + sum(area_of(child) for _, child in children.get(name, []))
 
 if top in own and top not in gating:
     problems.append(f"{top}.v has no module {top}")
 if top in own and top in gating:
-    lines += ["", f"Clock gates ({gate_cell}), the largest instance of each unit",
-              f"{'unit':<22} {'gates':>6} {'gated':>6} {'registers':>9} {'most':>5}"]
+    lines += ["", f"Clock gates ({gate_cell}) and latches, the largest instance of each unit",
+              f"{'unit':<22} {'gates':>6} {'gated':>6} {'registers':>9} {'latches':>8} {'most':>5}"]
+
+    def gate_line(label, figures):
+        return (f"{label:<22} {figures['gates']:>6} {figures['gated']:>6} {figures['registers']:>9}"
+                f" {figures['latches']:>8} {max(figures['most'], figures['most_wrapper']):>5}")
+
     for label, name, ctrl, target, kind in rows:
         found = [(cells, child) for path, base, cells, child in instances
                  if base == name and (ctrl is None or path.startswith(f"g_ctrl[{ctrl}]."))]
-        if not found:
-            continue
-        gates, gated, registers, most = gating[max(found)[1]][:4]
-        lines.append(f"{label:<22} {gates:>6} {gated:>6} {registers:>9} {most:>5}")
-    gates, gated, registers, most = gating[top][:4]
-    lines.append(f"{'top, glue and buffers':<22} {gates:>6} {gated:>6} {registers:>9} {most:>5}")
-    gates, gated, registers, most, reset_gated, reset_any = gating_total(top)
-    lines += ["", f"whole block: {gates} clock gates, {gated} of {registers} registers behind them, "
-              f"at most {most} behind one gate",
-              f"registers with a synchronous reset: {reset_any}, of which {reset_gated} behind a gate "
-              f"that the reset opens"]
-    if gates == 0:
+        if found:
+            lines.append(gate_line(label, gating[max(found)[1]]))
+    lines.append(gate_line("top, glue and buffers", gating[top]))
+    total_gating = gating_total(top)
+    cells_named = ", ".join(f"{count} {kind}" for kind, count in sorted(latch_cells.items()))
+    lines += ["", f"whole block: {total_gating['gates']} clock gates, {total_gating['gated']} of "
+              f"{total_gating['registers']} registers behind them, at most {total_gating['most']} "
+              f"behind one gate of synthesis",
+              f"clock-gate wrappers: {total_gating['wrapper_gates']} gates in front of "
+              f"{total_gating['gated_latches']} of {total_gating['latches']} latches, at most "
+              f"{total_gating['most_wrapper']} behind one gate",
+              f"latch cells: {cells_named or 'none'}",
+              f"registers with a synchronous reset: {total_gating['reset_any']}, of which "
+              f"{total_gating['reset_gated']} behind a gate that the reset opens"]
+    if total_gating["gates"] == 0:
         problems.append("the netlist holds no clock gate")
-    if reset_any == 0:
+    if total_gating["reset_any"] == 0:
         problems.append("the reset check found no register that i_rst_n resets")
+
+    # Against release 1.4
+    lines += ["", "Against release 1.4"]
+    engines = [(cells, child) for path, base, cells, child in instances if base == "shk_bira_engine"]
+    if engines:
+        cells, child = max(engines)
+        lines.append(f"  engine, largest   {cells} cells, {area_of(child):.1f} um2 "
+                     f"(release 1.4: {RELEASE_ENGINE[0]} cells, {RELEASE_ENGINE[1]:.1f} um2)")
+    else:
+        lines.append("  engine, largest   not built")
+    lines.append(f"  whole block       {total(top)} cells, {area_of(top):.1f} um2 "
+                 f"(release 1.4: {RELEASE_BLOCK[0]} cells, {RELEASE_BLOCK[1]:.1f} um2)")
 
 # TIMING
 log = read("synth.log")
@@ -369,6 +444,12 @@ def margin(slack):
     return f"{100 * slack / float(period.group(1)):.1f} % of the period" if period else ""
 
 worst = checked("worst_path.txt")
+latch_in = checked("latch_path.txt")
+# The path from a latch to a register is the array's read, timed with what the latch
+# borrowed. Latches behind clock gates have one.
+gated_latches = top in gating and gating_total(top)["gated_latches"] > 0
+latch_out = checked("latch_loop.txt") if gated_latches else None
+borrowed = re.search(r"^\s+(-?\d+\.\d+)\s+\S+\s+latency and borrowed time$", read("latch_loop.txt"), re.M)
 hold = checked("hold_loop.txt")
 tap = checked("tap_path.txt")
 reset = checked("reset_path.txt")
@@ -399,6 +480,14 @@ if hold:
     lines.append(f"  hold loop     {hold[2]:7.3f} ns  {margin(hold[2])}, {hold[0]} to {hold[1]}")
 if tap:
     lines.append(f"  through TAP   {tap[2]:7.3f} ns  {margin(tap[2])}, {tap[0]} to {tap[1]}")
+if latch_in:
+    lines.append(f"  into a latch  {latch_in[2]:7.3f} ns  {margin(latch_in[2])}, {latch_in[0]} to {latch_in[1]}"
+                 " (zero where the latch borrows)")
+if latch_out:
+    start_time = (f"{float(borrowed.group(1)):.3f} ns of latency and borrowed time at the start"
+                  if borrowed else "no borrowed time at the start")
+    lines.append(f"  latch to register {latch_out[2]:7.3f} ns  {margin(latch_out[2])}, {latch_out[0]} to "
+                 f"{latch_out[1]}, {start_time}")
 if reset:
     lines.append(f"  reset, no tree {reset[2]:6.3f} ns  {margin(reset[2])}, {reset[0]} to {reset[1]}")
 
@@ -413,7 +502,8 @@ if over_limit:
 # Every path but the reset's must meet the clock before repair, so that the layout's
 # upsizing is not what holds the structure together. The margin build at 90 % of the
 # period checks its clock summary only (SYNTH_LATE_CHECK=0).
-late = worst is not None and worst[2] < 0 and os.environ.get("SYNTH_LATE_CHECK", "1") != "0"
+late = any(path is not None and path[2] < 0 for path in (worst, latch_in, latch_out))
+late = late and os.environ.get("SYNTH_LATE_CHECK", "1") != "0"
 if late:
     print("synth: a path misses the clock before repair")
 sys.exit(0 if clock_met and not over_limit and not late and not problems else 1)

@@ -54,7 +54,20 @@ report_estimate -path_count 4 > $out/estimate.txt
 # apart from the others.
 set reset_port [get_ports i_rst_n]
 set starts [concat [all_registers] [delete_from_list [all_inputs] $reset_port]]
-report_checks -from $starts -digits 3 > $out/worst_path.txt
+
+# A path into an open latch borrows the time it needs and shows zero slack there, so the
+# worst path is taken at the other end points. What the latch borrowed counts on the path
+# that leaves it, which starts at the latch's enable.
+set gate_cells [get_cells -hierarchical -filter "ref_name == $clock_gate" *]
+set latch_data [all_registers -level_sensitive -data_pins]
+set ends [concat [all_registers -edge_triggered -data_pins] [all_outputs]]
+if {[llength $gate_cells] > 0} {
+  lappend ends {*}[get_pins -of_objects $gate_cells -filter "lib_pin_name == GATE"]
+}
+report_checks -from $starts -to $ends -digits 3 > $out/worst_path.txt
+report_checks -to $latch_data -digits 3 > $out/latch_path.txt
+report_checks -from [all_registers -level_sensitive] -to [all_registers -edge_triggered -data_pins] \
+  -digits 3 > $out/latch_loop.txt
 report_checks -from $reset_port -digits 3 > $out/reset_path.txt
 
 # The hold loop runs from the macro read data through compare, grant and hold to the macro
