@@ -67,6 +67,20 @@ typedef struct {
   bit second_scenario;
 } rand_features_t;
 
+// APB LOCK
+// The test-bus side's poller and the memory side's FIFO popper share the APB
+// driver while the runs go on, so each takes the lock around every transfer.
+bit rand_apb_busy = 1'b0;
+
+task automatic rand_apb_take(); /*verilator no_inline_task*/
+  while (rand_apb_busy) @(negedge clk);
+  rand_apb_busy = 1'b1;
+endtask
+
+task automatic rand_apb_give(); /*verilator no_inline_task*/
+  rand_apb_busy = 1'b0;
+endtask
+
 // MEMORY-SIDE HOOKS
 // The memory side defines these in rand_mem_env.svh, which shk_tb.sv includes
 // before the test. The test-bus side calls them in this order for every
@@ -105,5 +119,5 @@ typedef struct {
 //
 // Slot ownership: the test-bus side owns the global segment, the node
 // segments, the logic BIST slots and slot 87. The memory side owns every other
-// slot. The APB driver is used by the test-bus side's poller while the runs
-// go on, so the memory side uses APB only inside its task hooks.
+// slot. Every APB transfer between rand_mem_start and rand_mem_check takes the
+// lock above. The logic BIST starts in the same Update-DR as the controllers.
