@@ -41,8 +41,8 @@ typedef struct {
   int mem_cycles;  // expected length of the memory runs from the start, for timeouts
 
   // while running
-  longint start_cycle;  // Update-DR of the start scan, -1 until known
-  bit start_exact;  // start_cycle is exact (TAP start), else an upper bound
+  longint start_cycle;  // no later than the start scan's Update-DR acts, -1 until known
+  bit start_exact;  // always 0: the Update-DR acts a few cycles after the sampled TCK edge
 } rand_ctx_t;
 
 rand_ctx_t rand_ctx;

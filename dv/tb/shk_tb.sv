@@ -329,6 +329,24 @@ module shk_tb
     pause_done = 1'b1;
   end
 
+  // The random test calls the environments and helpers of every group above.
+  `include "rand_plan.svh"
+  `include "rand_mem_env.svh"
+  `include "rand_env.svh"
+  `include "rand_tests.svh"
+
+  bit rand_go = 1'b0;
+  bit rand_found = 1'b0;
+  bit rand_done = 1'b0;
+
+  initial begin : rand_group
+    wait (rand_go);
+`ifndef SKIP_RAND_TESTS
+    run_rand_test(group_test, rand_found);
+`endif
+    rand_done = 1'b1;
+  end
+
   initial begin : main
     string name;
     bit found;
@@ -397,6 +415,11 @@ module shk_tb
       pause_go = 1'b1;
       wait (pause_done);
       found = pause_found;
+    end
+    if (!found) begin
+      rand_go = 1'b1;
+      wait (rand_done);
+      found = rand_found;
     end
     if (!found) tb_error($sformatf("unknown test '%s'", name));
 
