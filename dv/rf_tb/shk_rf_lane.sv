@@ -141,8 +141,11 @@ module shk_rf_lane #(
   logic sampled_next_cycle;
   logic sampled_same_cycle;
   logic sampled_idle_write;
+  logic [WIDTH-1:0] sampled_wdata;
+  logic [WIDTH-1:0] sampled_wdata_last;
   logic we_last = 1'b0;
   logic [ADDR_W-1:0] waddr_last = '0;
+  logic [WIDTH-1:0] wdata_last;
 
   always_ff @(posedge clk) begin
     sampled <= rdata;
@@ -152,8 +155,11 @@ module shk_rf_lane #(
     sampled_next_cycle <= we_last && waddr_last == raddr;
     sampled_same_cycle <= we && waddr == raddr;
     sampled_idle_write <= !we_last && waddr_last == raddr;
+    sampled_wdata <= wdata;
+    sampled_wdata_last <= wdata_last;
     we_last <= we;
     waddr_last <= waddr;
+    wdata_last <= wdata;
   end
 
   initial begin
@@ -173,10 +179,11 @@ module shk_rf_lane #(
       if (sampled !== sampled_expected) begin
         errors++;
         if (errors <= 10)
-          $display("ERROR [%0t] %0d x %0d: word %0d taken at the edge as %h, expected %h%s", $time, WIDTH,
-                 DEPTH, sampled_raddr, sampled, sampled_expected,
-                 sampled_same_cycle ? " (written in the read cycle)" :
-                 sampled_next_cycle ? " (written in the cycle before)" : "");
+          $display("ERROR [%0t] %0d x %0d: word %0d taken at the edge as %h, expected %h%s%h%s%h%s",
+                 $time, WIDTH, DEPTH, sampled_raddr, sampled, sampled_expected,
+                 sampled_same_cycle ? " (written in the read cycle with " : " (write data ",
+                 sampled_wdata, sampled_same_cycle ? ", write data of the cycle before " :
+                 ", of the cycle before ", sampled_wdata_last, ")");
       end
     end
   end
