@@ -19,7 +19,7 @@ include tools/flow.mk
 include tools/pnr.mk
 include tools/gate.mk
 
-.PHONY: lint test test-default-table repair-rate seg-figures coverage formal elab synth mutants mutants-draw clean FORCE
+.PHONY: lint test test-default-table repair-rate seg-figures rand-sweep coverage formal elab synth mutants mutants-draw clean FORCE
 
 # LINT
 lint: $(BUILDS:%=build/lint/%.log)
@@ -61,6 +61,18 @@ seg-figures:
 	@printf "seg_split_pins 61\nseg_split_ist 71\n" > $(SEG_OUT)/split.list
 	@python3 dv/run_tests.py $(SEG_OUT)/split.list --out $(SEG_OUT) -j 2; \
 	  status=$$?; grep -h "^METRIC split" $(SEG_OUT)/seg_split_*/test.log; exit $$status
+
+# Seed sweep of the whole-block random test, SEEDS seeds from FIRST, outside CI
+SEEDS ?= 50
+FIRST ?= 1
+SWEEP_SIM ?= verilator
+SWEEP_OUT ?= build/rand-sweep
+
+rand-sweep:
+	@python3 scripts/rand_sweep.py $(SWEEP_OUT) --write-list $(FIRST) $(SEEDS) $(SWEEP_SIM)
+	@python3 dv/run_tests.py $(SWEEP_OUT)/sweep.list --out $(SWEEP_OUT) -j $(JOBS) \
+	  > $(SWEEP_OUT)/run.log; grep -h -e "^BUILD" -e "^ERROR" $(SWEEP_OUT)/run.log; \
+	  python3 scripts/rand_sweep.py $(SWEEP_OUT)
 
 # COVERAGE
 # Every list but the long runs, on the small table, on Verilator with coverage, then the report.
