@@ -106,7 +106,7 @@ def main():
         with open(log_path, errors="replace") as handle:
             for line in handle:
                 match = RUN_LINE.match(line)
-                if match:
+                if match and match.group(1) not in ("BUILD-ERROR", "NOT-RUN"):
                     seconds[int(match.group(2))] = float(match.group(3))
 
     # Crosses of every pair of features, in seeds of the passing runs
@@ -129,22 +129,21 @@ def main():
             together += 1
 
     # REPORT
-    print(f"Seeds hitting each cross, of {len(passed)} passing:")
-    never = []
-    for first, second in pairs:
-        cells = []
-        for a, b in itertools.product(FEATURES[first], FEATURES[second]):
-            count = hits[(first, second, a, b)]
-            cells.append(f"{a}/{b} {count}")
-            if not count:
-                never.append(f"{first}_{second} {a}/{b}")
-        print(f"  {first + '_' + second:<14} " + ", ".join(cells))
-    print(f"  {'all_units':<14} {together}")
-    if never:
-        print(f"{len(never)} bins never hit: " + ", ".join(never))
-    else:
-        print("every bin hit")
-    print()
+    if passed:
+        print(f"Seeds hitting each cross, of {len(passed)} passing:")
+        bins = 0
+        never = 0
+        for first, second in pairs:
+            cells = []
+            for a, b in itertools.product(FEATURES[first], FEATURES[second]):
+                count = hits[(first, second, a, b)]
+                cells.append(f"{a}/{b} {count}")
+                bins += 1
+                never += not count
+            print(f"  {first + '_' + second:<14} " + ", ".join(cells))
+        print(f"  {'all_units':<14} {together}")
+        print(f"{bins - never} of {bins} bins hit")
+        print()
 
     known = read_known(args.known)
     for entry in sorted(failed, key=lambda entry: entry["seed"]):
