@@ -82,6 +82,16 @@ Tests
        cluster faults, faults beyond the spares, replaced lines, back-to-back
        records of one slot, all slots interleaved, each order winning, reset
        in mid-stream, and ``engine_repair_rate`` on 400 maps
+   * - Register-file wrapper alone
+     - ``rf_directed`` and ``rf_random`` in both simulators, each at the
+       engines' size (234 x 8) and at 8 x 16 and 5 x 3, against a flop
+       reference: every word written and read in the next cycle, reads of
+       the word being written (the old word), one word written and read in
+       every cycle, address and data moving with the write enable low, and
+       random writes and reads. The read data is taken by a flop at the
+       rising edge that ends its cycle, the edge at which a written word
+       opens in a latch array, and is also compared just before that edge.
+       Each kind of read must be checked at least once at each size.
    * - Redundancy analysis
      - ``bira_repair_flow``, ``bira_orders``, ``bira_must_repair``,
        ``bira_unrepairable``, ``bira_replaced``, ``bira_reset_mid``,
@@ -219,6 +229,18 @@ Tests
        ``sched_release`` (a logic BIST run that overruns at its first
        capture, with a waiting controller granted in the cycle its ``busy``
        falls)
+   * - Whole-block random test
+     - ``rand_block`` (one scenario a seed, drawn from the seed, with every
+       unit running at once: the bus mode and geometry, pattern sets on some
+       nodes, logic BIST on cores that no node scans, March runs with random
+       microcode and faults on all three controllers, analysis or fail log,
+       diagnosis to the pins or to memory, the scheduler, the sequencer or
+       the TAP as master with a TAP takeover on some seeds, APB polling,
+       random AXI timing, a reset in mid-run on some seeds and Apply, Program
+       and a power-on load at the end of some). Every result is checked
+       against the C model, and a watchdog in cycles fails a hung seed. CI
+       runs the seeds of ``dv/tests/rand.list``, and ``make rand-sweep``
+       runs any number of them (below).
    * - Resets at the ports
      - ``reset_sys`` (``i_rst_n`` in a fuse load, in a March with a PLAY, a
        read burst outstanding, an APB write in its access phase and a TAP
@@ -258,6 +280,15 @@ Tests
 
 The gate tests reach the design through its ports only, so that ``make
 gate`` can run them on the netlist.
+
+``make rand-sweep SEEDS=N FIRST=S JOBS=J`` runs ``rand_block`` on the N
+seeds from S (1 unless given), J at a time, on Verilator unless
+``SWEEP_SIM=sim`` names the main simulator, with the options of the test's
+entries in ``dv/tests/rand.list``. It prints the seeds hitting each feature
+cross (below), the seconds a seed, the pass and fail counts and every failing
+seed, marked known when ``dv/tests/known_failures.list`` names it with its
+seed. It fails when a seed fails or a passing seed printed no features.
+CI leaves it out. At least 1,000 seeds are run before a release.
 
 The split six-core tests run cores 0 to 2 on segment 0 and cores 4 to 6 on
 segment 1 with ``P = 24``, 6-word mask slices and every clock controller at
@@ -764,3 +795,51 @@ the testbench reads them from ``IST_STATUS``.
      - ``i_rst_n`` is low during an APB access phase
    * - ``cover_reset_axi_burst``
      - ``i_rst_n`` falls while a read burst is open
+
+Feature crosses of the random test
+----------------------------------
+
+Each scenario of ``rand_block`` samples the covergroup ``rand_cover_cg`` in
+``dv/coverage/rand_cover.svh`` after its final checks, and prints the same
+values on a ``FEATURES`` line. A seed with ``i_rst_n`` in mid-run gives two
+scenarios. Every pair of the features below is crossed, which gives 55
+crosses of 283 bins, and ``all_units`` counts the scenarios with pattern
+sets, logic BIST, all three controllers, a pause, diagnosis and the
+scheduler at once. The few seeds of CI cannot hit every bin, so ``make
+coverage`` does not require them, and ``make rand-sweep`` prints how many
+seeds hit each bin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Bins
+     - Seen when
+   * - ``scan``
+     - off, on
+     - a node carries a pattern set
+   * - ``lbist``
+     - off, on
+     - logic BIST runs on cores that no node scans
+   * - ``ctrl0``, ``ctrl1``, ``ctrl2``
+     - off, on
+     - the controller runs a March
+   * - ``pause``
+     - off, on
+     - a microcode holds a pause
+   * - ``diag``
+     - none, pins, memory
+     - the diagnosis target
+   * - ``sched``
+     - off, on
+     - the scheduler is enabled
+   * - ``bus``
+     - serial, parallel
+     - the bus mode
+   * - ``master``
+     - tap, sequencer, takeover
+     - the TAP, or the sequencer, or the sequencer with the TAP taking the
+       network in mid-sequence
+   * - ``reset``
+     - none, sys, trst
+     - ``i_rst_n`` or ``i_trst_n`` falls in mid-run
