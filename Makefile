@@ -71,7 +71,7 @@ SWEEP_OUT ?= build/rand-sweep
 rand-sweep:
 	@python3 scripts/rand_sweep.py $(SWEEP_OUT) --write-list $(FIRST) $(SEEDS) $(SWEEP_SIM)
 	@python3 dv/run_tests.py $(SWEEP_OUT)/sweep.list --out $(SWEEP_OUT) -j $(JOBS) \
-	  > $(SWEEP_OUT)/run.log; grep -h -e "^BUILD" -e "^ERROR" $(SWEEP_OUT)/run.log; \
+	  > $(SWEEP_OUT)/run.log; grep -h -v " seed " $(SWEEP_OUT)/run.log | grep -e "^BUILD" -e "^REUSED" -e "^ERROR"; \
 	  python3 scripts/rand_sweep.py $(SWEEP_OUT)
 
 # COVERAGE
