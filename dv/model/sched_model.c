@@ -21,6 +21,7 @@ typedef struct {
   long long lead; /* leading pauses */
   long long span; /* first to last macro access */
   long long trail; /* trailing pauses */
+  long long next_request; /* request of the next group when it is known apart from the drop */
   long long request;
   long long grant;
   long long first;
@@ -241,6 +242,7 @@ int sched_plan_job(int requester, int weight, int hold) {
   r->job[r->jobs].weight = weight;
   r->job[r->jobs].hold = hold;
   r->job[r->jobs].release = SCHED_NONE;
+  r->job[r->jobs].next_request = SCHED_NONE;
   r->job[r->jobs].timed = 0;
   r->jobs++;
   return r->jobs - 1;
@@ -251,6 +253,14 @@ int sched_plan_job(int requester, int weight, int hold) {
 int sched_plan_job_drop(int requester, int weight, long long drop) {
   int j = sched_plan_job(requester, weight, 0);
   if (j >= 0) requesters[requester].job[j].release = drop;
+  return j;
+}
+
+/* A March group whose drop and the request of the group after it are both
+ * known from the ports, as after trailing pauses. */
+int sched_plan_job_next(int requester, int weight, long long drop, long long next_request) {
+  int j = sched_plan_job_drop(requester, weight, drop);
+  if (j >= 0) requesters[requester].job[j].next_request = next_request;
   return j;
 }
 
@@ -305,7 +315,9 @@ static void grant(int q, int j, long long cycle) {
   } else {
     if (job->release != SCHED_NONE) job->drop = job->release;
     else if (job->hold >= 0) job->drop = cycle + job->hold;
-    if (q != SCHED_LBIST && job->drop != SCHED_NONE && j + 1 < r->jobs)
+    if (q != SCHED_LBIST && job->next_request != SCHED_NONE && j + 1 < r->jobs)
+      r->job[j + 1].request = job->next_request;
+    else if (q != SCHED_LBIST && job->drop != SCHED_NONE && j + 1 < r->jobs)
       r->job[j + 1].request = job->drop - 1;
   }
   grants[grant_count].requester = q;
