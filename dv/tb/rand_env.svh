@@ -356,11 +356,17 @@ task automatic rand_poll(); /*verilator no_inline_task*/
       if (rand_poll_stop) break;
     end
     if (rand_poll_stop) break;
+    // A reset may have come while the lock was awaited.
+    rand_apb_take();
+    if (rand_poll_stop) begin
+      rand_apb_give();
+      break;
+    end
     pick = $urandom_range(4);
     rand_poll_reads++;
     case (pick)
       0: begin
-        rand_reg_read("IST_STATUS", word);
+        reg_read("IST_STATUS", word);
         rand_poll_reserved("IST_STATUS", word, 32'h0000_FF03);
         if (ist_finished && (word[0] !== 1'b0 || word[1] !== 1'b1)) begin
           tb_error($sformatf("IST_STATUS %h after the sequence had ended", word));
@@ -368,14 +374,14 @@ task automatic rand_poll(); /*verilator no_inline_task*/
         if (word[1:0] == 2'b10) ist_finished = 1'b1;
       end
       1: begin
-        rand_reg_read("NODE_STATUS", word);
+        reg_read("NODE_STATUS", word);
         if ((sticky & ~word[23:0]) != '0) begin
           tb_error($sformatf("NODE_STATUS %h lost sticky bits %h", word, sticky & ~word[23:0]));
         end
         sticky |= word[23:0];
       end
       2: begin
-        rand_reg_read("LBIST_STATUS", word);
+        reg_read("LBIST_STATUS", word);
         rand_poll_reserved("LBIST_STATUS", word, 32'h0000_FF07);
         if (lbist_finished && (word[0] !== 1'b0 || word[1] !== 1'b1)) begin
           tb_error($sformatf("LBIST_STATUS %h after the run had ended", word));
@@ -384,14 +390,15 @@ task automatic rand_poll(); /*verilator no_inline_task*/
       end
       3: begin
         pick = $urandom_range(2);
-        rand_reg_read("BIST_STATUS", word, pick);
+        reg_read("BIST_STATUS", word, pick);
         rand_poll_reserved($sformatf("BIST_STATUS[%0d]", pick), word, 32'h0000_1FFF);
       end
       default: begin
-        rand_reg_read("SCHED_STATUS", word);
+        reg_read("SCHED_STATUS", word);
         rand_poll_reserved("SCHED_STATUS", word, 32'h0FFF_01FF);
       end
     endcase
+    rand_apb_give();
   end
   rand_poll_running = 1'b0;
 endtask

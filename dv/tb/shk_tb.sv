@@ -331,6 +331,7 @@ module shk_tb
 
   // The random test calls the environments and helpers of every group above.
   `include "rand_plan.svh"
+  `include "../coverage/rand_cover.svh"
   `include "rand_mem_env.svh"
   `include "rand_env.svh"
   `include "rand_tests.svh"

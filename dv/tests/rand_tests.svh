@@ -9,6 +9,7 @@ bit rand_took = 1'b0;  // the TAP took the network from a running sequence
 task automatic rand_sys_reset(); /*verilator no_inline_task*/
   logic [31:0] word;
   $display("i_rst_n falls in cycle %0d", bus_cycle);
+  rand_poll_stop = 1'b1;
   rand_apb_take();
   bus_playing = 1'b0;
   lb_tracing = 1'b0;
@@ -340,6 +341,7 @@ task automatic rand_ist_scenario(output bit reset_done); /*verilator no_inline_t
     // The takeover falls in the WAIT, so the signatures are still unread.
     if (command >= candidates[2]) tb_error("the takeover came after the status scans began");
     if (rand_lbist_on()) lbist_finish();
+    rand_wait_mem_done(rand_mem_done_mask());
     rand_tap_status();
   end
   tap_ir(IR_BYPASS);
@@ -378,6 +380,7 @@ task automatic test_rand_block(); /*verilator no_inline_task*/
     rand_fill_features();
     rand_features.takeover = rand_took;
     if (reset_done) begin
+      rand_cover_sample(rand_features);
       scenario++;
       continue;
     end
@@ -386,6 +389,7 @@ task automatic test_rand_block(); /*verilator no_inline_task*/
     rand_check_irq();
     ist_finish_checks();
     if (rand_ctx.repair_end) rand_mem_repair_end();
+    rand_cover_sample(rand_features);
     break;
   end
   bus_check = 1'b1;
