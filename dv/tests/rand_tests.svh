@@ -394,6 +394,7 @@ task automatic test_rand_block(); /*verilator no_inline_task*/
   end
   bus_check = 1'b1;
   pair0_check = 1'b1;
+  $display("rand_block: %0d scenarios, ended in cycle %0d", scenario + 1, bus_cycle);
 endtask
 
 task automatic run_rand_test(input string name, output bit found); /*verilator no_inline_task*/
