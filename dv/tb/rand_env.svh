@@ -11,6 +11,9 @@ typedef struct {
   int reset_delay;  // cycles from the start to the reset or takeover
   int axi_latency;
   int axi_ready;
+  int axi_write_latency;
+  int axi_data_ready;  // W ready and R valid
+  bit split_lanes;  // single-lane PLAYs in parallel mode
   int wait_cycles;  // WAIT before WAIT_DONE
 } rand_bus_plan_t;
 
@@ -35,6 +38,38 @@ function automatic void rand_node_list(logic [NUM_NODES-1:0] mask, output int no
 endfunction
 
 // DRAWING
+// A list entry may fix the master, the bus mode, the reset or the takeover of
+// the first scenario with +RAND_MASTER=tap|ist, +RAND_BUS=serial|parallel,
+// +RAND_RESET=none|sys|trst and +RAND_TAKEOVER=0|1, so that its scenario does
+// not move with every change of the drawing code.
+function automatic void rand_draw_overrides(int scenario); /*verilator no_inline_task*/
+  string text;
+  int value;
+  if (scenario != 0) return;
+  if ($value$plusargs("RAND_MASTER=%s", text)) begin
+    rand_ctx.master = (IST_EN && text == "ist") ? RAND_MASTER_IST : RAND_MASTER_TAP;
+  end
+  if ($value$plusargs("RAND_BUS=%s", text)) rand_ctx.parallel = BUS_SEGMENTS == 2 && text == "parallel";
+  if ($value$plusargs("RAND_RESET=%s", text)) begin
+    rand_bus.reset = text == "sys" ? RAND_RESET_SYS : text == "trst" ? RAND_RESET_TRST :
+        RAND_RESET_NONE;
+  end
+  if ($value$plusargs("RAND_TAKEOVER=%d", value)) begin
+    rand_bus.takeover = value != 0 && rand_ctx.master == RAND_MASTER_IST &&
+        rand_bus.reset == RAND_RESET_NONE;
+    if (rand_bus.takeover && rand_ctx.scan_nodes == '0) begin
+      rand_ctx.scan_nodes[$urandom_range(NUM_NODES - 1)] = 1'b1;
+      rand_ctx.lbist_cores &= ~rand_ctx.scan_nodes;
+    end
+    if (rand_bus.takeover) rand_bus.wait_cycles = $urandom_range(3000, 500);
+  end
+  if (rand_ctx.master != RAND_MASTER_IST || rand_bus.reset != RAND_RESET_NONE) begin
+    rand_bus.takeover = 1'b0;
+  end
+  rand_ctx.pair0_busy = rand_ctx.parallel ? rand_ctx.scan_nodes[3:0] != '0 :
+      rand_ctx.scan_nodes != '0;
+endfunction
+
 function automatic void rand_draw_bus(int scenario); /*verilator no_inline_task*/
   int order[$];
   int count;
@@ -81,7 +116,12 @@ function automatic void rand_draw_bus(int scenario); /*verilator no_inline_task*
   rand_bus.reset_delay = $urandom_range(3000, 50);
   rand_bus.axi_latency = $urandom_range(24, 1);
   rand_bus.axi_ready = $urandom_range(100, 40);
+  rand_bus.axi_write_latency = $urandom_range(40, 1);
+  rand_bus.axi_data_ready = $urandom_range(100, 40);
+  rand_bus.split_lanes = $urandom_range(2) == 0;
   rand_bus.wait_cycles = rand_bus.takeover ? $urandom_range(3000, 500) : $urandom_range(60);
+
+  rand_draw_overrides(scenario);
 
   // logic BIST run
   lb_setup = '{nonzero_seed(), $urandom_range(12, 4), $urandom_range(10, 3),
@@ -498,13 +538,23 @@ function automatic void rand_fill_features(); /*verilator no_inline_task*/
   rand_mem_features(rand_features);
 endfunction
 
+// Random latency and backpressure, each data channel with its own ready rate
+function automatic void rand_axi_timing(); /*verilator no_inline_task*/
+  u_axi_mem.set_random(rand_bus.axi_latency, rand_bus.axi_ready);
+  u_axi_mem.write_latency_max = rand_bus.axi_write_latency;
+  u_axi_mem.r_valid_percent = rand_bus.axi_data_ready;
+  u_axi_mem.w_ready_percent = rand_bus.axi_data_ready;
+endfunction
+
 function automatic void rand_print_scenario(); /*verilator no_inline_task*/
   $display("scenario %0d: master %s, %s mode, scan nodes %b, logic BIST cores %b",
            rand_ctx.scenario, rand_ctx.master == RAND_MASTER_IST ? "sequencer" : "TAP",
            rand_ctx.parallel ? "parallel" : "serial", rand_ctx.scan_nodes, rand_ctx.lbist_cores);
-  $display("  reset %s, takeover %b, polling %b, AXI latency %0d ready %0d%%, diagnosis %0d",
-           rand_bus.reset.name(), rand_bus.takeover, rand_bus.polling, rand_bus.axi_latency,
-           rand_bus.axi_ready, rand_ctx.diag);
+  $display("  reset %s, takeover %b, polling %b, diagnosis %0d", rand_bus.reset.name(),
+           rand_bus.takeover, rand_bus.polling, rand_ctx.diag);
+  $display("  AXI read latency %0d, write latency %0d, ready %0d%%, data ready %0d%%",
+           rand_bus.axi_latency, rand_bus.axi_write_latency, rand_bus.axi_ready,
+           rand_bus.axi_data_ready);
   if (rand_lbist_on()) begin
     $display("  logic BIST L %0d N %0d window %0d", lb_setup.length, lb_setup.patterns,
              lb_setup.window);

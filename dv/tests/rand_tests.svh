@@ -20,11 +20,11 @@ task automatic rand_sys_reset(); /*verilator no_inline_task*/
   mem_wait_ready();
   rand_apb_give();
   rand_poll_end();
-  reg_read("NODE_STATUS", word);
+  rand_reg_read("NODE_STATUS", word);
   if (word !== '0) tb_error($sformatf("NODE_STATUS %h after i_rst_n", word));
-  reg_read("LBIST_STATUS", word);
+  rand_reg_read("LBIST_STATUS", word);
   if (word !== '0) tb_error($sformatf("LBIST_STATUS %h after i_rst_n", word));
-  reg_read("IST_STATUS", word);
+  rand_reg_read("IST_STATUS", word);
   if (word !== '0) tb_error($sformatf("IST_STATUS %h after i_rst_n", word));
 endtask
 
@@ -225,8 +225,11 @@ task automatic rand_ist_scenario(output bit reset_done); /*verilator no_inline_t
   end
   if (!rand_ctx.parallel) begin
     if (played0.size() > 0) void'(ist_put_play(played0));
-  end else if (played0.size() > 0 && played1.size() > 0) begin
+  end else if (played0.size() > 0 && played1.size() > 0 && !rand_bus.split_lanes) begin
     void'(ist_put_play_both(played0, played1));
+  end else if (played0.size() > 0 && played1.size() > 0) begin
+    void'(ist_put_play_lane(1, played1));
+    void'(ist_put_play_lane(0, played0));
   end else if (played0.size() > 0) begin
     void'(ist_put_play_lane(0, played0));
   end else if (played1.size() > 0) begin
@@ -366,6 +369,7 @@ task automatic test_rand_block(); /*verilator no_inline_task*/
     rand_cores();
     rand_layout();
     ist_prepare(rand_bus.axi_latency, rand_bus.axi_ready);
+    rand_axi_timing();
     lbist_prepare();
     lb_check_mask = rand_ctx.lbist_cores;
     lb_by_tap = rand_ctx.master == RAND_MASTER_TAP && !rand_features.sched_on;
