@@ -29,19 +29,21 @@ FEATURES = {
 ALL_UNITS = {"scan": "on", "lbist": "on", "ctrl0": "on", "ctrl1": "on", "ctrl2": "on",
              "pause": "on", "sched": "on"}
 def write_list(path, first, seeds, simulator):
-    """One entry a seed, with the options of the test's first entry in its list."""
-    options = None
+    """One entry a seed, with the options that every entry of the test in its list
+    shares. Options that fix part of the scenario differ between the entries, so
+    the sweep leaves them to the seed."""
+    shared = None
     with open(os.path.join(ROOT, "dv", "tests", "rand.list")) as handle:
         for raw in handle:
             words = raw.split("#", 1)[0].split()
             if words and words[0] == TEST:
                 options = [word for word in words[2:] if not re.fullmatch(r"[a-z]+", word)]
-                break
-    if options is None:
+                shared = options if shared is None else [word for word in shared if word in options]
+    if shared is None:
         sys.exit(f"rand-sweep: no entry of {TEST} in dv/tests/rand.list")
     with open(path, "w") as handle:
         for seed in range(first, first + seeds):
-            handle.write(" ".join([TEST, str(seed), simulator] + options) + "\n")
+            handle.write(" ".join([TEST, str(seed), simulator] + shared) + "\n")
 
 
 RUN_LINE = re.compile(r"^(\S+)\s+" + TEST + r" seed (\d+) \S+\s+([\d.]+) s")
@@ -61,6 +63,23 @@ def read_features(log, errors, seed):
                 continue
             scenarios.append(values)
     return scenarios
+
+
+def first_error(log):
+    """The first error line of a failing run, without paths and time, with the
+    assertion's name where the next line gives its scope."""
+    if not os.path.exists(log):
+        return ""
+    with open(log, errors="replace") as handle:
+        lines = [line.strip() for line in handle]
+    for index, line in enumerate(lines):
+        if re.match(r"(ERROR|%Error|Error|TEST FAILED)", line):
+            text = re.sub(r"^ERROR: \S+ \[\d+\] ", "", re.sub(r"/\S*/", "", line))
+            scope = re.search(r"Scope: (\S+)", lines[index + 1]) if index + 1 < len(lines) else None
+            if scope and "Assert" in line:
+                text += " " + scope.group(1).split(".")[-1]
+            return text[:160]
+    return ""
 
 
 def read_known(path):
@@ -150,6 +169,9 @@ def main():
         seed = entry["seed"]
         note = f"known: {known[seed]}" if seed in known else "new"
         print(f"FAILED seed {seed} {entry['result']} ({entry['reason']}), {note}")
+        error = first_error(os.path.join(entry["folder"], "test.log"))
+        if error:
+            print(f"  {error}")
     for error in errors:
         print(f"ERROR {error}")
     if seconds:
