@@ -65,7 +65,7 @@ seg-figures:
 # Seed sweep of the whole-block random test, SEEDS seeds from FIRST, outside CI
 SEEDS ?= 50
 FIRST ?= 1
-SWEEP_SIM ?= verilator
+SWEEP_SIM ?= sim
 SWEEP_OUT ?= build/rand-sweep
 
 rand-sweep:
