@@ -110,6 +110,8 @@ def parse_list(path, simulator_name, errors):
     return tests
 
 
+# An entry "name # reason" marks every seed of a test, and "name seed # reason"
+# that seed alone.
 def parse_known(path):
     known = {}
     if os.path.exists(path):
@@ -117,7 +119,9 @@ def parse_known(path):
             for raw in handle:
                 text, _, reason = raw.partition("#")
                 words = text.split()
-                if words:
+                if len(words) > 1 and words[1].isdigit():
+                    known[(words[0], int(words[1]))] = reason.strip()
+                elif words:
                     known[words[0]] = reason.strip()
     return known
 
@@ -700,7 +704,7 @@ def main():
     for test in tests:
         test.folder = os.path.join(args.out, folder_name(test, taken))
         test.timeout = test.timeout or args.timeout
-        test.known = known.get(test.name)
+        test.known = known.get((test.name, test.seed), known.get(test.name))
 
     # Build once per simulator and option set, then run every test on its build.
     builds = {}
