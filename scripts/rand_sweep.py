@@ -92,6 +92,8 @@ def read_known(path):
                 words = text.split()
                 if len(words) >= 2 and words[0] == TEST and words[1].isdigit():
                     known[int(words[1])] = reason.strip()
+                elif words and words[0] == TEST:
+                    known[None] = reason.strip()
     return known
 
 
@@ -167,7 +169,8 @@ def main():
     known = read_known(args.known)
     for entry in sorted(failed, key=lambda entry: entry["seed"]):
         seed = entry["seed"]
-        note = f"known: {known[seed]}" if seed in known else "new"
+        reason = known.get(seed, known.get(None))
+        note = "new" if reason is None else f"known: {reason}"
         print(f"FAILED seed {seed} {entry['result']} ({entry['reason']}), {note}")
         error = first_error(os.path.join(entry["folder"], "test.log"))
         if error:
