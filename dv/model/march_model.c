@@ -133,6 +133,13 @@ static const int march_c_minus[6] = {0x0012, 0x00C4, 0x0064, 0x00C5, 0x0065, 0x0
 /* Cycle of the access being simulated, MARCH_NO_TIME outside a run */
 static int64_t march_now = MARCH_NO_TIME;
 
+/* Access times seen at the ports, which a run started by march_run_seen gives
+ * each memory's accesses in turn for its retention cells */
+static int64_t *seen_times[MARCH_MEMS];
+static int seen_count[MARCH_MEMS];
+static int seen_capacity[MARCH_MEMS];
+static int use_seen;
+
 /* GEOMETRY */
 static int mux_of(const march_memory_t *memory) { return 1 << memory->col_bits; }
 
@@ -602,9 +609,12 @@ int march_run(int controller) {
           control->last_access[g] = next;
           for (int i = 0; i < member_count; i++) {
             march_memory_t *memory = members[i];
+            int mem = controller * MARCH_SLOTS + slots[i];
             march_access_t *access;
             uint64_t expected;
             if (row >= rows_of(memory)) continue;
+            if (use_seen && memory->access_count < seen_count[mem])
+              march_now = seen_times[mem][memory->access_count];
             expected = expected_word(memory, control->background, row, column, inverted);
             if (write) {
               access = add_access(memory, addr, 1, expected, step);
@@ -621,6 +631,8 @@ int march_run(int controller) {
             }
             access->element = e;
             access->operation = k;
+            access->time = next;
+            march_now = next;
           }
           step++;
           next++;
@@ -759,4 +771,30 @@ int march_entry_word(int mem, int index, int part) {
       part >= MARCH_ENTRY_WORDS)
     return 0;
   return (int)memories[mem].entries[index].word[part];
+}
+
+/* SEEN ACCESS TIMES
+ * A run with holds spaces a memory's accesses further apart than the stated
+ * timing. march_run_seen runs a controller as march_run does, but each access
+ * of a memory with seen times acts on its retention cells at the seen time of
+ * the same access index. The access log keeps the stated times. */
+void march_seen_clear(int mem) {
+  if (valid_memory(mem)) seen_count[mem] = 0;
+}
+
+void march_seen_add(int mem, int64_t cycle) {
+  if (!valid_memory(mem)) return;
+  if (seen_count[mem] == seen_capacity[mem]) {
+    seen_capacity[mem] = seen_capacity[mem] ? 2 * seen_capacity[mem] : 1024;
+    seen_times[mem] = realloc(seen_times[mem], sizeof(int64_t) * (size_t)seen_capacity[mem]);
+  }
+  seen_times[mem][seen_count[mem]++] = cycle;
+}
+
+int march_run_seen(int controller) {
+  int groups;
+  use_seen = 1;
+  groups = march_run(controller);
+  use_seen = 0;
+  return groups;
 }
