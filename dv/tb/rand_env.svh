@@ -79,9 +79,17 @@ function automatic void rand_draw_bus(int scenario); /*verilator no_inline_task*
   rand_ctx.master = (IST_EN && $urandom_range(1)) ? RAND_MASTER_IST : RAND_MASTER_TAP;
   rand_ctx.parallel = BUS_SEGMENTS == 2 && $urandom_range(1);
 
+  // In parallel mode a third of the seeds scan segment 1 only, which leaves pin
+  // pair 0 free for diagnosis entries.
   for (int n = 0; n < NUM_NODES; n++) order.push_back(n);
   order.shuffle();
   count = $urandom_range(9) == 0 ? 0 : $urandom_range(4, 1);
+  if (rand_ctx.parallel && $urandom_range(2) == 0) begin
+    order.delete();
+    for (int n = 4; n < NUM_NODES; n++) order.push_back(n);
+    order.shuffle();
+    for (int n = 0; n < 4; n++) order.push_back(n);
+  end
   rand_ctx.scan_nodes = '0;
   for (int i = 0; i < count; i++) rand_ctx.scan_nodes[order[i]] = 1'b1;
   rand_ctx.lbist_cores = '0;
