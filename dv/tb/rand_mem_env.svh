@@ -259,7 +259,7 @@ function automatic void rand_mem_draw(inout rand_ctx_t ctx); /*verilator no_inli
   rm_diag_mask = 0;
   rm_diag = RAND_DIAG_NONE;
   if (FBM_EN && $urandom_range(0, 99) < 60) begin
-    if (!ctx.pair0_busy && (!IST_EN || $urandom_range(0, 1) == 0)) rm_diag = RAND_DIAG_PINS;
+    if (!ctx.pair0_busy && (!IST_EN || $urandom_range(0, 99) < 75)) rm_diag = RAND_DIAG_PINS;
     else if (IST_EN) rm_diag = RAND_DIAG_MEMORY;
     if (rm_diag != RAND_DIAG_NONE) begin
       foreach (running[i]) if ($urandom_range(0, 1) == 1) rm_diag_mask[running[i]] = 1'b1;
@@ -660,7 +660,7 @@ task automatic rm_wait_analysis(); /*verilator no_inline_task*/
 endtask
 
 // The status segments as the master read them after the runs
-function automatic void rm_check_status(seg_array_t r); /*verilator no_inline_task*/
+task automatic rm_check_status(input seg_array_t r); /*verilator no_inline_task*/
   for (int c = 0; c < CONTROLLERS; c++) begin
     logic [1023:0] fifo = r[fifo_status_slot(c)];
     if (!rm_ctrl_on[c]) continue;
@@ -704,7 +704,7 @@ function automatic void rm_check_status(seg_array_t r); /*verilator no_inline_ta
                          sched_state_text(state)));
     end
   end
-endfunction
+endtask
 
 // Grants against the budget and the scheduler model. A leading pause moves a
 // group's first access D cycles past its grant, and a hold can move it
