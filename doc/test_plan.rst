@@ -803,7 +803,10 @@ Each scenario of ``rand_block`` samples the covergroup ``rand_cover_cg`` in
 ``dv/coverage/rand_cover.svh`` after its final checks, and prints the same
 values on a ``FEATURES`` line. A seed with ``i_rst_n`` in mid-run gives two
 scenarios. Every pair of the features below is crossed, which gives 55
-crosses of 283 bins, and ``all_units`` counts the scenarios with pattern
+crosses of 283 bins. Three of them cannot be hit, because the TAP takes over
+only after a pattern set has come back and never in a scenario with a reset
+(``scan_master`` off/takeover, ``master_reset`` takeover/sys and
+takeover/trst). ``all_units`` counts the scenarios with pattern
 sets, logic BIST, all three controllers, a pause, diagnosis and the
 scheduler at once. The few seeds of CI cannot hit every bin, so ``make
 coverage`` does not require them, and ``make rand-sweep`` prints how many

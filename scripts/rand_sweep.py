@@ -26,6 +26,13 @@ FEATURES = {
     "master": ("tap", "sequencer", "takeover"),
     "reset": ("none", "sys", "trst"),
 }
+# Bins that the scenario draw never gives: the TAP takes over only after a
+# pattern set has come back, and never in a scenario with a reset.
+EXCLUDED = {
+    ("scan", "master", "off", "takeover"),
+    ("master", "reset", "takeover", "sys"),
+    ("master", "reset", "takeover", "trst"),
+}
 ALL_UNITS = {"scan": "on", "lbist": "on", "ctrl0": "on", "ctrl1": "on", "ctrl2": "on",
              "pause": "on", "sched": "on"}
 def write_list(path, first, seeds, simulator):
@@ -158,12 +165,15 @@ def main():
             cells = []
             for a, b in itertools.product(FEATURES[first], FEATURES[second]):
                 count = hits[(first, second, a, b)]
+                if (first, second, a, b) in EXCLUDED:
+                    cells.append(f"{a}/{b} -")
+                    continue
                 cells.append(f"{a}/{b} {count}")
                 bins += 1
                 never += not count
             print(f"  {first + '_' + second:<14} " + ", ".join(cells))
         print(f"  {'all_units':<14} {together}")
-        print(f"{bins - never} of {bins} bins hit")
+        print(f"{bins - never} of {bins} bins hit ({len(EXCLUDED)} excluded by the draw, marked -)")
         print()
 
     known = read_known(args.known)
