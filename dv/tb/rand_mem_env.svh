@@ -21,6 +21,7 @@ logic [31:0] rm_buffer_base;
 int rm_buffer_size;
 bit rm_collar_fail[MEMORIES];  // collar fail bits as the last run left them
 int rm_records[CONTROLLERS];  // model records of each controller's run
+int rm_fifo_most[CONTROLLERS];  // largest fail-log count the popper saw
 bit rm_trst = 1'b0;
 
 // MEMORY TABLE
@@ -227,6 +228,24 @@ task automatic rm_inject(input int m, input int profile); /*verilator no_inline_
   endcase
 endtask
 
+// Cycles of the longest run, from the worst failing-read counts of the profiles
+function automatic longint rm_estimate(); /*verilator no_inline_task*/
+  longint longest = 0;
+  for (int c = 0; c < CONTROLLERS; c++) begin
+    int reads = 0;
+    longint cycles;
+    if (!rm_ctrl_on[c]) continue;
+    for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+      int m = SLOTS_PER_CONTROLLER * c + j;
+      if (plan_enable[m])
+        reads += rm_profile_reads(m, rm_fault_profile[m], rm_reads_per_pass(c));
+    end
+    cycles = rm_run_cycles(c, reads);
+    if (cycles > longest) longest = cycles;
+  end
+  return longest;
+endfunction
+
 // DRAW
 function automatic void rand_mem_draw(inout rand_ctx_t ctx); /*verilator no_inline_task*/
   int running[$];
@@ -309,18 +328,12 @@ function automatic void rand_mem_draw(inout rand_ctx_t ctx); /*verilator no_inli
     if (sc_budget > 511) sc_budget = 511;
   end
 
-  // time, from the worst failing-read counts of the profiles
-  for (int c = 0; c < CONTROLLERS; c++) begin
-    int reads = 0;
-    longint cycles;
-    if (!rm_ctrl_on[c]) continue;
-    for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
-      int m = SLOTS_PER_CONTROLLER * c + j;
-      if (plan_enable[m])
-        reads += rm_profile_reads(m, rm_fault_profile[m], rm_reads_per_pass(c) * rm_mux(m));
-    end
-    cycles = rm_run_cycles(c, reads);
-    if (cycles > longest) longest = cycles;
+  // time, from the worst failing-read counts of the profiles; a stuck I/O or
+  // many cells become one cell where the estimate passes the budget
+  longest = rm_estimate();
+  if (ctx.cycle_budget > 0 && 2 * longest + 4000 > ctx.cycle_budget) begin
+    for (int m = 0; m < MEMORIES; m++) if (rm_fault_profile[m] inside {4, 6}) rm_fault_profile[m] = 1;
+    longest = rm_estimate();
   end
   rm_buffer_base = (ctx.axi_free_base + 32'h0F) & ~32'h0F;
   rm_buffer_size = int'((ctx.axi_free_limit - rm_buffer_base) / FBM_ENTRY_BYTES);
@@ -466,6 +479,7 @@ task automatic rand_mem_prepare(); /*verilator no_inline_task*/
   // the fail log's leftovers and the interrupt of the last runs
   reg_write("IRQ_STATUS", reg_put("IRQ_STATUS.bist_done", 1) | reg_put("IRQ_STATUS.fuse_done", 1));
   for (int c = 0; c < CONTROLLERS; c++) rm_faillog_drain(c, 1'b0);
+  foreach (rm_fifo_most[c]) rm_fifo_most[c] = 0;
 
   // diagnosis: the writer's buffer, or the pins' configuration written here so
   // that the recording starts after its scan
@@ -572,6 +586,8 @@ task automatic rm_faillog_pop(input int c, input bit keep, output bit taken); /*
   rand_apb_give();
   if (!taken || !keep) return;
   record = 27'(reg_get(head, "FAILLOG_HEAD.record"));
+  if (int'(reg_get(head, "FAILLOG_HEAD.count")) > rm_fifo_most[c])
+    rm_fifo_most[c] = int'(reg_get(head, "FAILLOG_HEAD.count"));
   if (int'(reg_get(head, "FAILLOG_HEAD.count")) < 1) begin
     tb_error($sformatf("FAILLOG_HEAD[%0d] %h: a record with count 0", c, head));
   end
@@ -902,7 +918,11 @@ task automatic rand_mem_check(input seg_array_t r); /*verilator no_inline_task*/
     if (!rm_timed[c] && rm_check_gaps(c) == 0)
       $display("controller %0d: no access gap shorter than stated, none longer before the first failing read", c);
     for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) check_accesses(SLOTS_PER_CONTROLLER * c + j);
-    if (rm_log_only[c]) check_records(c);
+    if (rm_log_only[c]) begin
+      check_records(c);
+      $display("fail log %0d: %0d records, at most %0d held at once%s", c, rm_records[c],
+               rm_fifo_most[c], rm_fifo_most[c] >= FIFO_DEPTH ? ", full" : "");
+    end
     else bira_check(c);
     if (rm_timed[c]) begin
       int errors = 0;
