@@ -22,6 +22,7 @@ int rm_buffer_size;
 bit rm_collar_fail[MEMORIES];  // collar fail bits as the last run left them
 int rm_records[CONTROLLERS];  // model records of each controller's run
 int rm_fifo_most[CONTROLLERS];  // largest fail-log count the popper saw
+longint rm_pop_cycles[CONTROLLERS][$];  // cycles of the popper's and the drain's pops
 bit rm_trst = 1'b0;
 
 // MEMORY TABLE
@@ -479,7 +480,10 @@ task automatic rand_mem_prepare(); /*verilator no_inline_task*/
   // the fail log's leftovers and the interrupt of the last runs
   reg_write("IRQ_STATUS", reg_put("IRQ_STATUS.bist_done", 1) | reg_put("IRQ_STATUS.fuse_done", 1));
   for (int c = 0; c < CONTROLLERS; c++) rm_faillog_drain(c, 1'b0);
-  foreach (rm_fifo_most[c]) rm_fifo_most[c] = 0;
+  foreach (rm_fifo_most[c]) begin
+    rm_fifo_most[c] = 0;
+    rm_pop_cycles[c].delete();
+  end
 
   // diagnosis: the writer's buffer, or the pins' configuration written here so
   // that the recording starts after its scan
@@ -538,6 +542,7 @@ endfunction
 // START
 bit rm_pop_on = 1'b0;  // the fail-log popper runs
 bit rm_popping = 1'b0;
+longint rm_pop_stop = -1;
 
 function automatic void rand_mem_start(inout seg_array_t w, inout int slots[$]); /*verilator no_inline_task*/
   for (int c = 0; c < CONTROLLERS; c++) begin
@@ -550,8 +555,10 @@ function automatic void rand_mem_start(inout seg_array_t w, inout int slots[$]);
     rm_hold_cycles[c].delete();
     rm_record_cycles[c].delete();
     rm_stored_cycles[c].delete();
+    rm_fifo_pops[c].delete();
   end
   rm_pop_on = 1'b1;
+  rm_tck_first = -1;
 endfunction
 
 function automatic int rand_mem_done_mask(); /*verilator no_inline_task*/
@@ -583,6 +590,7 @@ task automatic rm_faillog_pop(input int c, input bit keep, output bit taken); /*
   reg_read("FAILLOG_HEAD", head, c);
   taken = reg_get(head, "FAILLOG_HEAD.valid") == 1;
   if (taken) reg_write("FAILLOG_POP", reg_put("FAILLOG_POP.pop", 1), c);
+  if (taken && rm_pop_cycles[c].size() < 4096) rm_pop_cycles[c].push_back(apb_done_cycle);
   rand_apb_give();
   if (!taken || !keep) return;
   record = 27'(reg_get(head, "FAILLOG_HEAD.record"));
@@ -627,6 +635,7 @@ end
 longint rm_hold_cycles[CONTROLLERS][$];
 longint rm_record_cycles[CONTROLLERS][$];
 longint rm_stored_cycles[CONTROLLERS][$];
+longint rm_fifo_pops[CONTROLLERS][$];  // cycles in which a FIFO gives up its head
 
 `ifndef GATE_NETLIST
 always @(posedge clk) begin : rm_hold_trace
@@ -638,6 +647,11 @@ always @(posedge clk) begin : rm_hold_trace
         rm_record_cycles[c].push_back(bus_cycle);
       if (u_dut.u_hold_check.log_head_valid[c] === 1'b1 && rm_stored_cycles[c].size() < 4096)
         rm_stored_cycles[c].push_back(bus_cycle);
+    end
+    if (u_dut.u_hold_check.g_ctrl_check[0].pop === 1'b1) rm_fifo_pops[0].push_back(bus_cycle);
+    if (u_dut.u_hold_check.g_ctrl_check[1].pop === 1'b1) rm_fifo_pops[1].push_back(bus_cycle);
+    if (u_dut.u_hold_check.g_ctrl_check[2].pop === 1'b1) rm_fifo_pops[2].push_back(bus_cycle);
+    for (int c = 0; c < CONTROLLERS; c++) begin
     end
   end
 end
@@ -657,6 +671,49 @@ function automatic void rm_show_trace(int c, longint from, longint to); /*verila
     if (rm_stored_cycles[c][i] >= from && rm_stored_cycles[c][i] <= to) text = {text, $sformatf(" %0d", rm_stored_cycles[c][i])};
   $display("controller %0d: FIFO holds a record in cycles%s", c, text);
 endfunction
+
+// The last records moved into fail log c and the last pops, for a lost record
+function automatic void rm_show_pops(int c); /*verilator no_inline_task*/
+  string moved = "";
+  string popped = "";
+  for (int i = 0; i < rm_record_cycles[c].size(); i++)
+    moved = {moved, $sformatf(" %0d", rm_record_cycles[c][i])};
+  for (int i = 0; i < rm_pop_cycles[c].size(); i++)
+    popped = {popped, $sformatf(" %0d", rm_pop_cycles[c][i])};
+  $display("fail log %0d: %0d records moved, last in cycles%s", c, rm_record_cycles[c].size(), moved);
+  rm_show_trace(c, 0, bus_cycle);
+  $display("fail log %0d: %0d pops, last in cycles%s; popper stopped in cycle %0d", c,
+           rm_pop_cycles[c].size(), popped, rm_pop_stop);
+  $display("fail log %0d: first TCK rise after the start in cycle %0d, sequencer done in cycle %0d", c,
+           rm_tck_first, ist_done_cycle);
+  // pops of the FIFO that no APB pop of the popper explains
+  foreach (rm_fifo_pops[c][i]) begin
+    bit mine = 1'b0;
+    foreach (rm_pop_cycles[c][k]) if (rm_fifo_pops[c][i] >= rm_pop_cycles[c][k] - 2 && rm_fifo_pops[c][i] <= rm_pop_cycles[c][k] + 3) mine = 1'b1;
+    if (!mine) $display("fail log %0d: the FIFO gave up a record in cycle %0d without a pop of the popper", c, rm_fifo_pops[c][i]);
+  end
+endfunction
+
+// APB SHARING
+// While the popper runs, every APB transfer must hold the lock, or it may
+// meet a pop on the bus.
+int rm_apb_unlocked = 0;
+longint rm_tck_first = -1;  // first rising TCK edge while the popper runs
+logic rm_tck_before = 1'b0;
+
+always @(posedge clk) begin : rm_tck_watch
+  if (rm_pop_on && i_tck === 1'b1 && rm_tck_before === 1'b0 && rm_tck_first < 0) rm_tck_first = bus_cycle;
+  rm_tck_before = i_tck;
+end
+
+always @(posedge clk) begin : rm_apb_watch
+  if (rm_pop_on && i_rst_n === 1'b1 && i_apb_psel === 1'b1 && i_apb_penable === 1'b1 &&
+      o_apb_pready === 1'b1 && !rand_apb_busy) begin
+    if (rm_apb_unlocked++ < RM_PRINTS)
+      tb_error($sformatf("cycle %0d: APB %s of %h without the APB lock while the fail-log popper runs",
+                         bus_cycle, i_apb_pwrite ? "write" : "read", i_apb_paddr));
+  end
+end
 
 // CHECKS
 task automatic rm_wait_analysis(); /*verilator no_inline_task*/
@@ -906,6 +963,7 @@ task automatic rand_mem_check(input seg_array_t r); /*verilator no_inline_task*/
 
   // fail logs: the popper stops, and the leftovers are taken
   rm_pop_on = 1'b0;
+  rm_pop_stop = bus_cycle;
   wait (!rm_popping);
   for (int c = 0; c < CONTROLLERS; c++) if (rm_ctrl_on[c] && rm_log_only[c]) rm_faillog_drain(c, 1'b1);
 
@@ -920,6 +978,11 @@ task automatic rand_mem_check(input seg_array_t r); /*verilator no_inline_task*/
     for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) check_accesses(SLOTS_PER_CONTROLLER * c + j);
     if (rm_log_only[c]) begin
       check_records(c);
+      if (rm_pop_cycles[c].size() != rm_records[c]) begin
+        rm_show_pops(c);
+        $display("fail log %0d: the master's status read showed %0d records, head valid %b", c,
+                 fifo_count(r[fifo_status_slot(c)]), r[fifo_status_slot(c)][FIFO_HEAD_VALID]);
+      end
       $display("fail log %0d: %0d records, at most %0d held at once%s", c, rm_records[c],
                rm_fifo_most[c], rm_fifo_most[c] >= FIFO_DEPTH ? ", full" : "");
     end
