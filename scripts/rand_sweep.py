@@ -80,8 +80,10 @@ def first_error(log):
     with open(log, errors="replace") as handle:
         lines = [line.strip() for line in handle]
     for index, line in enumerate(lines):
-        if re.match(r"(ERROR|%Error|Error|TEST FAILED)", line):
-            text = re.sub(r"^ERROR: \S+ \[\d+\] ", "", re.sub(r"/\S*/", "", line))
+        if re.match(r"(\[\d+\] )?(ERROR|%Error|Error|TEST FAILED)", line):
+            text = re.sub(r"/\S*/", "", line)
+            text = re.sub(r"^ERROR: \S+ \[\d+\] ", "", text)
+            text = re.sub(r"^\[\d+\] %Error: \S+ Assertion failed in \S+ (\[\d+\] )?", "", text)
             scope = re.search(r"Scope: (\S+)", lines[index + 1]) if index + 1 < len(lines) else None
             if scope and "Assert" in line:
                 text += " " + scope.group(1).split(".")[-1]
