@@ -508,6 +508,11 @@ release: cycle 0 is the first cycle in which ``i_rst_n`` is high, so the
 rising edge at the end of cycle 0 is the first that samples it high. Every
 register still holds its reset value in cycle 0.
 
+A reset can be as short as one cycle. A single rising edge that samples
+``i_rst_n`` low leaves every unit in the state that a longer reset leaves, and
+the rules of this section then hold from cycle 0 as after any reset. Only the
+latency fields of ``BUILD`` differ (see the table below).
+
 When ``i_rst_n`` rises, every SIB is closed, every configuration field holds
 its reset value, the pin-bus enable is 0, every shadow register is 0, and the
 fuse load starts on its own. Memories are held (``o_mem_ready`` low) until the
@@ -621,7 +626,9 @@ controller's configuration segment still holds its reset value.
      - The register at ``i_apb_paddr`` as it reads after reset, whatever
        ``i_apb_psel`` and ``i_apb_penable`` are, and 0 at an unmapped or
        unaligned address. ``BUILD.latency`` and ``BUILD.latency1`` take
-       their values at the second edge that samples ``i_rst_n`` low.
+       their values at the second edge that samples ``i_rst_n`` low. After a
+       reset of one cycle they read the latencies from before the reset in
+       cycle 0 and take their values at the edge that ends it.
      - The current value of the register at ``i_apb_paddr``, by the same
        rule
    * - ``o_irq``
