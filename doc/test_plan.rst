@@ -231,6 +231,14 @@ Tests
        the load, and in a status scan during a March, with pin words up to
        the cut taken and later ones ignored, TCK edges ignored while it is
        low and an APB read that completes at once)
+   * - One-cycle reset
+     - ``fix_reset_one_cycle`` (``i_rst_n`` sampled low at a single edge:
+       with a node enabled, ``BUILD`` read through ``o_apb_prdata`` in
+       cycles 0 and 1, in a sequencer WAIT with the next command held in the
+       fetch FIFO, then a run right after it, and while the logic BIST waits
+       for its grant behind a March group, with the scheduler and logic BIST
+       status, the core controls and a scan checked after it. No design
+       assertion may fire.)
    * - Reset from unknown state
      - ``gate_reset_x`` (every control output known after reset and every
        output against the reset tables in the cycle before the first edge,

@@ -197,25 +197,25 @@ module shk_auth
 
   // ASSERTIONS
   a_req_held : assert property (@(posedge clk) disable iff (!i_rst_n)
-    nonce_req_r && !i_nonce_valid && !relock |=> nonce_req_r);
+    i_rst_n && nonce_req_r && !i_nonce_valid && !relock |=> nonce_req_r);
 
   a_req_after_challenge : assert property (@(posedge clk) disable iff (!i_rst_n)
     $rose(nonce_req_r) && $past(i_rst_n) |-> $past(challenge_cmd));
 
   a_req_drops_after_take : assert property (@(posedge clk) disable iff (!i_rst_n)
-    take && !challenge_cmd |=> !nonce_req_r);
+    i_rst_n && take && !challenge_cmd |=> !nonce_req_r);
 
   a_ready_after_rounds : assert property (@(posedge clk) disable iff (!i_rst_n)
     $rose(ready_r) && $past(i_rst_n) |-> $past(done) && !$past(discard));
 
   a_ready_on_time : assert property (@(posedge clk) disable iff (!i_rst_n)
-    start ##1 (!discard) [* ROUNDS + 1] |=> ready_r);
+    i_rst_n && start ##1 (!discard) [* ROUNDS + 1] |=> ready_r);
 
   a_open_after_match : assert property (@(posedge clk) disable iff (!i_rst_n)
     $rose(o_open) && $past(i_rst_n) |-> $past(success) && !$past(relock));
 
   a_match_opens : assert property (@(posedge clk) disable iff (!i_rst_n)
-    success && !relock |=> o_open && failures_r == '0);
+    i_rst_n && success && !relock |=> o_open && failures_r == '0);
 
   a_state_legal : assert property (@(posedge clk) disable iff (!i_rst_n)
     state_r inside {LOCK_OPEN, LOCK_LOCKED, LOCK_OUT});
@@ -224,26 +224,26 @@ module shk_auth
     (failures_r == FAILURES_MAX) == (state_r == LOCK_OUT));
 
   a_locked_out_sticky : assert property (@(posedge clk) disable iff (!i_rst_n)
-    state_r == LOCK_OUT |=> state_r == LOCK_OUT);
+    i_rst_n && state_r == LOCK_OUT |=> state_r == LOCK_OUT);
 
   a_relock_wins : assert property (@(posedge clk) disable iff (!i_rst_n)
-    relock |=> !o_open && !ready_r && failures_r == $past(failures_r)
+    i_rst_n && relock |=> !o_open && !ready_r && failures_r == $past(failures_r)
     && (state_r == LOCK_LOCKED || $past(state_r) == LOCK_OUT));
 
   a_verify_consumes : assert property (@(posedge clk) disable iff (!i_rst_n)
-    verify && ready_r |=> !ready_r);
+    i_rst_n && verify && ready_r |=> !ready_r);
 
   a_verify_fails : assert property (@(posedge clk) disable iff (!i_rst_n)
-    verify && !success && !relock
+    i_rst_n && verify && !success && !relock
     |=> failures_r == ($past(failures_r) == FAILURES_MAX ? FAILURES_MAX : $past(failures_r) + 2'd1));
 
   a_open_verify_ignored : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_open && verify_cmd && !relock |=> o_open && ready_r == $past(ready_r || done));
+    i_rst_n && o_open && verify_cmd && !relock |=> o_open && ready_r == $past(ready_r || done));
 
   a_disabled_open : assert property (@(posedge clk) disable iff (!i_rst_n)
     !i_auth_enable && $past(i_rst_n) == 1'b0 |-> o_open);
 
   a_disabled_stays_open : assert property (@(posedge clk) disable iff (!i_rst_n)
-    !i_auth_enable && o_open |=> o_open && failures_r == '0);
+    i_rst_n && !i_auth_enable && o_open |=> o_open && failures_r == '0);
 
 endmodule

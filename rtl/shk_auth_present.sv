@@ -141,18 +141,18 @@ module shk_auth_present
     round_r <= ROUND_FINAL);
 
   a_start_runs : assert property (@(posedge clk) disable iff (!i_rst_n)
-    i_start && !i_abort |=> round_r == ROUND_FIRST);
+    i_rst_n && i_start && !i_abort |=> round_r == ROUND_FIRST);
 
   a_round_steps : assert property (@(posedge clk) disable iff (!i_rst_n)
-    active && !o_done && !i_abort |=> round_r == $past(round_r) + ROUND_W'(1));
+    i_rst_n && active && !o_done && !i_abort |=> round_r == $past(round_r) + ROUND_W'(1));
 
   a_idle_key_zero : assert property (@(posedge clk) disable iff (!i_rst_n)
-    !in_round && !i_start |=> key_r[127:64] == '0);
+    i_rst_n && !in_round && !i_start |=> key_r[127:64] == '0);
 
   a_done_after_last : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_done |-> $past(round_r) == ROUND_LAST && $past(i_rst_n) && !$past(i_abort));
 
   a_done_single : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_done |=> !o_done);
+    i_rst_n && o_done |=> !o_done);
 
 endmodule

@@ -208,7 +208,7 @@ module shk_bira_engine
   a_start_idle : assert property (@(posedge clk) disable iff (!i_rst_n)
     i_start |-> !i_record_valid && !o_busy);
   a_take_busy : assert property (@(posedge clk) disable iff (!i_rst_n)
-    take |=> o_busy);
+    i_rst_n && take |=> o_busy);
   a_update_taken : assert property (@(posedge clk) disable iff (!i_rst_n)
     update |-> valid_r);
   a_best_alive : assert property (@(posedge clk) disable iff (!i_rst_n)
@@ -219,7 +219,7 @@ module shk_bira_engine
   assign offered_shadow = i_shadow[read_slot];
 
   a_shadow_held : assert property (@(posedge clk) disable iff (!i_rst_n)
-    update |-> start_value == $past(offered_shadow));
+    $past(i_rst_n) && update |-> start_value == $past(offered_shadow));
 
   for (genvar c = 0; c < NUM_CANDIDATES; c++) begin : g_check
     repair_t previous;

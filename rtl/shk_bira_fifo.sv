@@ -94,6 +94,6 @@ module shk_bira_fifo
   a_fresh_single : assert property (@(posedge clk) disable iff (!i_rst_n)
     fresh_r |-> count_r == FILL_W'(1));
   a_head_stable : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_head_valid && !pop |=> o_head_valid && $stable(o_head));
+    i_rst_n && o_head_valid && !pop |=> o_head_valid && $stable(o_head));
 
 endmodule

@@ -174,29 +174,29 @@ module shk_cfg
     (owner == OWNER_NONE) |-> (o_scan_ctl == '0));
 
   a_owner_change_closes : assert property (@(posedge clk) disable iff (!i_rst_n)
-    owner_change |=> (o_seg_sel == '0));
+    i_rst_n && owner_change |=> (o_seg_sel == '0));
 
   a_lock_in_lockable : assert property (@(posedge clk) disable iff (!i_rst_n)
     (i_seg_lock & ~LOCKABLE) == '0);
 
   a_locked_closed : assert property (@(posedge clk) disable iff (!i_rst_n)
-    ($past(i_seg_lock) & ~$past(o_seg_sel) & o_seg_sel) == '0);
+    $past(i_rst_n) |-> ($past(i_seg_lock) & ~$past(o_seg_sel) & o_seg_sel) == '0);
 
   a_chain_dropped_closes : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_chain_dropped |=> !o_seg_sel[SEG_CHAIN]);
+    i_rst_n && o_chain_dropped |=> !o_seg_sel[SEG_CHAIN]);
 
   a_chain_closed_by_update : assert property (@(posedge clk) disable iff (!i_rst_n)
     $fell(o_seg_sel[SEG_CHAIN])
     |-> $past(o_chain_dropped) || $past(o_scan_ctl.update) || $past(!i_rst_n));
 
   a_chain_dropped_pulse : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_chain_dropped |=> !o_chain_dropped);
+    i_rst_n && o_chain_dropped |=> !o_chain_dropped);
 
   a_global_write_in_path : assert property (@(posedge clk) disable iff (!i_rst_n)
     global_written |-> o_seg_sel[SEG_GLOBAL]);
 
   a_global_capture : assert property (@(posedge clk) disable iff (!i_rst_n)
-    (o_seg_sel[SEG_GLOBAL] && o_scan_ctl.capture)
+    i_rst_n && (o_seg_sel[SEG_GLOBAL] && o_scan_ctl.capture)
     |=> (global_value[GLOBAL_SEG_W-1:LATENCY_LSB]
          == {COMPARE_EN, BIRA_EN, IST_EN, $past(i_latency)}));
 

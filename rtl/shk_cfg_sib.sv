@@ -39,6 +39,6 @@ module shk_cfg_sib
 
   // ASSERTIONS
   a_locked_stays_closed : assert property (@(posedge clk) disable iff (!i_rst_n)
-    i_lock |=> !$rose(open_r));
+    i_rst_n && i_lock |=> !$rose(open_r));
 
 endmodule

@@ -278,7 +278,7 @@ module shk_col
     a_stuck_without_inside : assert property (@(posedge clk) disable iff (!i_rst_n)
       compare_stuck |-> !inside_r);
     a_record_stable : assert property (@(posedge clk) disable iff (!i_rst_n)
-      record_valid_r && !i_rec_take |=> record_valid_r && $stable(record_r));
+      i_rst_n && record_valid_r && !i_rec_take |=> record_valid_r && $stable(record_r));
   end else begin : g_no_record_register
     // The macro output holds the failing word while hold blocks the next access.
     assign compare_stuck = compare_fail & ~i_rec_take;
@@ -304,7 +304,7 @@ module shk_col
 
     // ASSERTIONS
     a_record_stable : assert property (@(posedge clk) disable iff (!i_rst_n)
-      o_rec_valid && !i_rec_take |=> o_rec_valid && $stable(o_rec));
+      i_rst_n && o_rec_valid && !i_rec_take |=> o_rec_valid && $stable(o_rec));
   end
 
   // FAIL FLAG
@@ -343,7 +343,7 @@ module shk_col
 
   // ASSERTIONS
   a_ready_not_under_test : assert property (@(posedge clk) disable iff (!i_rst_n)
-    under_test |=> !o_mem_ready);
+    i_rst_n && under_test |=> !o_mem_ready);
   a_no_test_access_while_ready : assert property (@(posedge clk) disable iff (!i_rst_n)
     participates |-> !ready_r);
   a_shadow_shift_blocked : assert property (@(posedge clk) disable iff (!i_rst_n)
@@ -353,7 +353,8 @@ module shk_col
   a_take_only_valid : assert property (@(posedge clk) disable iff (!i_rst_n)
     i_rec_take |-> o_rec_valid);
   a_compare_once : assert property (@(posedge clk) disable iff (!i_rst_n)
-    compare_valid_r && !compare_stuck |=> !compare_valid_r || $past(issue_read && !latency2) ||
+    i_rst_n && compare_valid_r && !compare_stuck
+    |=> !compare_valid_r || $past(issue_read && !latency2) ||
         $past(issue_read && latency2, 2));
 
 endmodule

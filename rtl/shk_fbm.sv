@@ -348,26 +348,26 @@ module shk_fbm
     (i_take & ~o_room) == '0);
 
   a_arrival_after_take : assert property (@(posedge clk) disable iff (!i_rst_n)
-    i_entry_valid == $past(i_take));
+    $past(i_rst_n) |-> i_entry_valid == $past(i_take));
 
   a_no_entry_lost : assert property (@(posedge clk) disable iff (!i_rst_n)
-    $stable(cfg_value) && $past($stable(cfg_value)) |-> lost == '0);
+    $past(i_rst_n) && $stable(cfg_value) && $past($stable(cfg_value)) |-> lost == '0);
 
   a_sending_valid : assert property (@(posedge clk) disable iff (!i_rst_n)
     send_r |-> entry_valid_r[owner_r]);
 
   a_words_consecutive : assert property (@(posedge clk) disable iff (!i_rst_n)
-    send_r && !to_memory_r && (word_r != LAST_WORD)
+    i_rst_n && send_r && !to_memory_r && (word_r != LAST_WORD)
     |=> send_r && !to_memory_r && (owner_r == $past(owner_r)) && (word_r == $past(word_r) + 1'b1));
 
   a_words_from_zero : assert property (@(posedge clk) disable iff (!i_rst_n)
-    start |=> (word_r == '0) && entry_valid_r[owner_r]);
+    i_rst_n && start |=> (word_r == '0) && entry_valid_r[owner_r]);
 
   a_entry_stable : assert property (@(posedge clk) disable iff (!i_rst_n)
-    send_r && !finish |=> send_r && $stable(owner_r) && $stable(selected));
+    i_rst_n && send_r && !finish |=> send_r && $stable(owner_r) && $stable(selected));
 
   a_writer_offer_held : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_mem_valid && !i_mem_ready |=> o_mem_valid && $stable(o_mem_entry));
+    i_rst_n && o_mem_valid && !i_mem_ready |=> o_mem_valid && $stable(o_mem_entry));
 
   a_pins_quiet_between : assert property (@(posedge clk) disable iff (!i_rst_n)
     !o_pin_word.valid |-> o_pin_word.data == '0);
@@ -383,10 +383,10 @@ module shk_fbm
     // On the pins the round-robin order passes each register within two other entries.
     a_room_bound : assert property (@(posedge clk) disable iff (!i_rst_n || cfg.target ||
                                                                to_memory_r || cfg_written)
-      $fell(o_room[c]) |-> ##[1:23] o_room[c]);
+      $past(i_rst_n) && i_rst_n && $fell(o_room[c]) |-> ##[1:23] o_room[c]);
 
     a_room_past_limit : assert property (@(posedge clk) disable iff (!i_rst_n)
-      past_limit_nxt && $stable(cfg_value) |=> o_room[c]);
+      $past(i_rst_n) && i_rst_n && past_limit_nxt && $stable(cfg_value) |=> o_room[c]);
   end
 
 endmodule

@@ -716,22 +716,22 @@ module shk_ist
     o_bus.valid |-> o_owner && (cmd_r == CMD_PLAY));
 
   a_tap_stops_scan : assert property (@(posedge clk) disable iff (!i_rst_n)
-    i_tap_owner |=> !(o_scan.capture || o_scan.shift || o_scan.update));
+    i_rst_n && i_tap_owner |=> !(o_scan.capture || o_scan.shift || o_scan.update));
 
   a_tap_stops_bus : assert property (@(posedge clk) disable iff (!i_rst_n)
-    i_tap_owner |=> !o_bus.valid);
+    i_rst_n && i_tap_owner |=> !o_bus.valid);
 
   a_lane1_parallel : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_bus1.valid |-> o_owner && (cmd_r == CMD_PLAY) && i_parallel);
 
   a_tap_stops_lane1 : assert property (@(posedge clk) disable iff (!i_rst_n)
-    i_tap_owner |=> !o_bus1.valid);
+    i_rst_n && i_tap_owner |=> !o_bus1.valid);
 
   a_both_lanes_together : assert property (@(posedge clk) disable iff (!i_rst_n)
     both_lanes && (o_bus.valid || o_bus1.valid) |-> o_bus.valid && o_bus1.valid && pop);
 
   a_drain_covers_lanes : assert property (@(posedge clk) disable iff (!i_rst_n)
-    play_word |=> drain_r >= $past(i_latency) && drain_r >= $past(i_latency1));
+    i_rst_n && play_word |=> drain_r >= $past(i_latency) && drain_r >= $past(i_latency1));
 
   a_capture_after_drain : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_scan.capture |-> drain_r == '0);
@@ -740,10 +740,10 @@ module shk_ist
     !o_busy |-> !o_axi_arvalid && !result_awvalid && !result_wvalid && fetch_idle && write_idle);
 
   a_done_set_single : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_done_set |=> !o_done_set && o_done && !o_busy);
+    i_rst_n && o_done_set |=> !o_done_set && o_done && !o_busy);
 
   a_wait_done_lbist : assert property (@(posedge clk) disable iff (!i_rst_n)
-    cmd_r == CMD_WAIT_DONE && lbist_r && (i_lbist_busy || !i_lbist_done)
+    i_rst_n && cmd_r == CMD_WAIT_DONE && lbist_r && (i_lbist_busy || !i_lbist_done)
     |=> cmd_r != CMD_HEADER);
 
   a_record_push_room : assert property (@(posedge clk) disable iff (!i_rst_n)

@@ -242,16 +242,18 @@ module shk_ist_diag
   end
 
   a_entry_held : assert property (@(posedge clk) disable iff (!i_rst_n)
-    i_valid && !o_ready |=> i_valid && $stable(i_entry));
+    i_rst_n && i_valid && !o_ready |=> i_valid && $stable(i_entry));
 
   a_valid_while_active : assert property (@(posedge clk) disable iff (!i_rst_n)
     active_r |-> i_valid);
 
   a_aw_held : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable({o_axi_awaddr, o_axi_awlen}));
+    i_rst_n && o_axi_awvalid && !i_axi_awready
+    |=> o_axi_awvalid && $stable({o_axi_awaddr, o_axi_awlen}));
 
   a_w_held : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable({o_axi_wdata, o_axi_wlast}));
+    i_rst_n && o_axi_wvalid && !i_axi_wready
+    |=> o_axi_wvalid && $stable({o_axi_wdata, o_axi_wlast}));
 
   a_idle_wdata_zero : assert property (@(posedge clk) disable iff (!i_rst_n)
     !o_axi_wvalid |-> o_axi_wdata == '0);

@@ -183,10 +183,10 @@ module shk_ist_fetch
 
   // ASSERTIONS
   a_arvalid_held : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid);
+    i_rst_n && o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid);
 
   a_ar_stable : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_axi_arvalid && !i_axi_arready |=> $stable({o_axi_araddr, o_axi_arlen}));
+    i_rst_n && o_axi_arvalid && !i_axi_arready |=> $stable({o_axi_araddr, o_axi_arlen}));
 
   a_ar_no_4k_cross : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_axi_arvalid |-> 32'(o_axi_araddr[11:0]) + 4 * (32'(o_axi_arlen) + 1) <= 4096);

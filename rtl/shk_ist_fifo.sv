@@ -88,6 +88,6 @@ module shk_ist_fifo #(
     fresh_r |-> count_r == FILL_W'(1));
 
   a_head_stable : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_head_valid && !i_pop && !i_clear |=> o_head_valid && $stable(o_head));
+    i_rst_n && o_head_valid && !i_pop && !i_clear |=> o_head_valid && $stable(o_head));
 
 endmodule

@@ -159,19 +159,19 @@ module shk_ist_write
   end
 
   a_awvalid_held : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid);
+    i_rst_n && o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid);
 
   a_aw_stable : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_axi_awvalid && !i_axi_awready |=> $stable({o_axi_awaddr, o_axi_awlen}));
+    i_rst_n && o_axi_awvalid && !i_axi_awready |=> $stable({o_axi_awaddr, o_axi_awlen}));
 
   a_aw_no_4k_cross : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_axi_awvalid |-> 32'(o_axi_awaddr[11:0]) + 4 * (32'(o_axi_awlen) + 1) <= 4096);
 
   a_wvalid_held : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid);
+    i_rst_n && o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid);
 
   a_w_stable : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_axi_wvalid && !i_axi_wready |=> $stable({o_axi_wdata, o_axi_wlast}));
+    i_rst_n && o_axi_wvalid && !i_axi_wready |=> $stable({o_axi_wdata, o_axi_wlast}));
 
   a_w_words_buffered : assert property (@(posedge clk) disable iff (!i_rst_n)
     w_active_r |-> count >= w_left_r);

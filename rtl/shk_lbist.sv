@@ -373,7 +373,7 @@ module shk_lbist
 
   // ASSERTIONS
   a_sched_request_held : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_sched_request && !i_sched_grant && !i_sched_cancel |=> o_sched_request);
+    i_rst_n && o_sched_request && !i_sched_grant && !i_sched_cancel |=> o_sched_request);
 
   a_shift_only_owned : assert property (@(posedge clk) disable iff (!i_rst_n)
     shift_en_r |-> busy);
@@ -385,35 +385,35 @@ module shk_lbist
     (request_r & ~own_r) == '0);
 
   a_request_after_low : assert property (@(posedge clk) disable iff (!i_rst_n)
-    phase_request && !$past(phase_request)
+    $past(i_rst_n) && phase_request && !$past(phase_request)
     |-> $past(&(low_seen_r | ~i_capture_ack | ~own_r)));
 
   a_own_switch_quiet : assert property (@(posedge clk) disable iff (!i_rst_n)
-    (own_r != $past(own_r)) |-> !shift_en_r && (request_r == '0));
+    $past(i_rst_n) && (own_r != $past(own_r)) |-> !shift_en_r && (request_r == '0));
 
   a_own_from_idle : assert property (@(posedge clk) disable iff (!i_rst_n)
-    (own_r != $past(own_r)) |-> (own_r == '0) || ($past(own_r) == '0));
+    $past(i_rst_n) && (own_r != $past(own_r)) |-> (own_r == '0) || ($past(own_r) == '0));
 
   a_start_accepted : assert property (@(posedge clk) disable iff (!i_rst_n)
-    busy && !$past(busy) |-> $past(start && (cfg.cores != '0) && (cfg.seed != '0)
+    $past(i_rst_n) && busy && !$past(busy) |-> $past(start && (cfg.cores != '0) && (cfg.seed != '0)
                                    && ((cfg.cores & i_node_blocked) == '0)));
 
   a_start_refused : assert property (@(posedge clk) disable iff (!i_rst_n)
-    start && !busy && ((cfg.cores == '0) || (cfg.seed == '0)
+    i_rst_n && start && !busy && ((cfg.cores == '0) || (cfg.seed == '0)
                        || ((cfg.cores & i_node_blocked) != '0))
     |-> o_done_set ##1 refused_r && !busy);
 
   a_start_ignored_busy : assert property (@(posedge clk) disable iff (!i_rst_n)
-    start && busy |=> (refused_r == $past(refused_r)));
+    i_rst_n && start && busy |=> (refused_r == $past(refused_r)));
 
   a_first_cycle_quiet : assert property (@(posedge clk) disable iff (!i_rst_n)
-    start_accept |=> busy && !shift_en_r && (request_r == '0) && (scan_in_r == '0));
+    i_rst_n && start_accept |=> busy && !shift_en_r && (request_r == '0) && (scan_in_r == '0));
 
   a_overrun_at_timeout : assert property (@(posedge clk) disable iff (!i_rst_n)
-    (overrun_r & ~$past(overrun_r)) != '0 |-> $past(overrun_end));
+    $past(i_rst_n) && (overrun_r & ~$past(overrun_r)) != '0 |-> $past(overrun_end));
 
   a_shift_after_grant : assert property (@(posedge clk) disable iff (!i_rst_n)
-    shift_en_r && loads_zero && !$past(shift_en_r) |-> $past(go));
+    $past(i_rst_n) && shift_en_r && loads_zero && !$past(shift_en_r) |-> $past(go));
 
   a_cancel_not_granted : assert property (@(posedge clk) disable iff (!i_rst_n)
     !(i_sched_cancel && i_sched_grant));
@@ -426,13 +426,13 @@ module shk_lbist
 
   for (genvar n = 0; n < NUM_NODES; n++) begin : g_core_assert
     a_request_held : assert property (@(posedge clk) disable iff (!i_rst_n)
-      request_r[n] && !i_capture_ack[n] && !overrun_end |=> request_r[n]);
+      i_rst_n && request_r[n] && !i_capture_ack[n] && !overrun_end |=> request_r[n]);
 
     a_request_drops_after_ack : assert property (@(posedge clk) disable iff (!i_rst_n)
-      request_r[n] && i_capture_ack[n] |=> !request_r[n]);
+      i_rst_n && request_r[n] && i_capture_ack[n] |=> !request_r[n]);
 
     a_unselected_signature_still : assert property (@(posedge clk) disable iff (!i_rst_n)
-      !own_r[n] && !signature_shift && !start_accept |=> misr_r[n] == $past(misr_r[n]));
+      i_rst_n && !own_r[n] && !signature_shift && !start_accept |=> misr_r[n] == $past(misr_r[n]));
   end
 
 endmodule

@@ -31,7 +31,8 @@ module shk_lbist_mux
   // register makes no pulse. The logic BIST checks its own side.
   for (genvar n = 0; n < NUM_NODES; n++) begin : g_check
     a_take_node_quiet : assert property (@(posedge clk) disable iff (!i_rst_n)
-      $rose(i_own[n]) |-> !i_node_scan_en[n] && !i_node_shift_en[n] && !i_node_capture_req[n]);
+      $past(i_rst_n) && $rose(i_own[n])
+      |-> !i_node_scan_en[n] && !i_node_shift_en[n] && !i_node_capture_req[n]);
   end
 
 endmodule

@@ -688,10 +688,10 @@ module shk_mbc
 
   // ASSERTIONS
   a_op_stable_on_hold : assert property (@(posedge clk) disable iff (!i_rst_n)
-    (o_hold && o_op.valid) |=> (o_op == $past(o_op)));
+    i_rst_n && (o_hold && o_op.valid) |=> (o_op == $past(o_op)));
 
   a_busy_before_op : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_op.valid |-> (o_op.busy && $past(o_op.busy) && $past(o_op.busy, 2)));
+    $past(i_rst_n) && o_op.valid |-> (o_op.busy && $past(o_op.busy) && $past(o_op.busy, 2)));
 
   a_addr_in_group : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_op.valid |-> ((op_addr_r & ~index_mask) == '0));
@@ -703,7 +703,7 @@ module shk_mbc
     o_record_valid |-> (|o_rec_take && i_record_ready));
 
   a_record_slot : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_record_valid |=> ($past(o_rec_take) == (MEMS_PER_CTRL'(1) << o_record.slot)));
+    i_rst_n && o_record_valid |=> ($past(o_rec_take) == (MEMS_PER_CTRL'(1) << o_record.slot)));
 
   a_record_before_done : assert property (@(posedge clk) disable iff (!i_rst_n)
     (o_record_valid || record_pending) |-> o_busy);
@@ -718,13 +718,13 @@ module shk_mbc
     check_r |-> (state_r == ST_IDLE) && !busy_r && !o_op.valid);
 
   a_request_held : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_sched_request && !i_sched_grant |=> o_sched_request);
+    i_rst_n && o_sched_request && !i_sched_grant |=> o_sched_request);
 
   a_run_granted : assert property (@(posedge clk) disable iff (!i_rst_n)
-    (state_r == ST_RUN) && $past(state_r == ST_SETUP) |-> $past(granted));
+    $past(i_rst_n) && (state_r == ST_RUN) && $past(state_r == ST_SETUP) |-> $past(granted));
 
   a_release_after_run : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_sched_release |-> $past(o_op.valid && !o_hold) &&
+    $past(i_rst_n) && o_sched_release |-> $past(o_op.valid && !o_hold) &&
         (($past(state_r == ST_SELECT) && (state_r inside {ST_SETUP, ST_DRAIN})) ||
          ($past(pause_element) && pause_element)));
 
@@ -735,12 +735,14 @@ module shk_mbc
     pause_count |-> (index_step == index_r + 1'b1));
 
   a_pause_index_loaded : assert property (@(posedge clk) disable iff (!i_rst_n)
-    pause_count && !pause_end |=> (index_r == $past(pause_index)));
+    i_rst_n && pause_count && !pause_end |=> (index_r == $past(pause_index)));
 
   a_pause_holds_element : assert property (@(posedge clk) disable iff (!i_rst_n)
-    pause_count && !pause_end |=> (state_r == ST_RUN) && (element_r == $past(element_r)));
+    i_rst_n && pause_count && !pause_end
+    |=> (state_r == ST_RUN) && (element_r == $past(element_r)));
 
   a_pause_leaves_on_end : assert property (@(posedge clk) disable iff (!i_rst_n)
-    pause_count && pause_end |=> (state_r == ST_SELECT) || (element_r == $past(element_r) + 1'b1));
+    i_rst_n && pause_count && pause_end
+    |=> (state_r == ST_SELECT) || (element_r == $past(element_r) + 1'b1));
 
 endmodule

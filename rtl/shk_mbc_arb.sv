@@ -148,7 +148,7 @@ module shk_mbc_arb
     o_record_valid |-> (taken.bits != '0));
 
   a_picked_read : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_record_valid |=> o_record_pending && (o_record.slot == $past(slot)) &&
+    i_rst_n && o_record_valid |=> o_record_pending && (o_record.slot == $past(slot)) &&
         (picked_bits_r == $past(taken.bits[WIDTH-1:0])) && (picked_tag_r == $past(taken_tag)));
 
   a_picked_failing : assert property (@(posedge clk) disable iff (!i_rst_n)

@@ -517,7 +517,7 @@ module shk_node
   assign assert_off = !i_rst_n || cfg_written || framing_r || i_cfg_sel;
 
   a_request_held : assert property (@(posedge clk) disable iff (assert_off)
-    request_r && !i_capture_ack |=> request_r);
+    i_rst_n && request_r && !i_capture_ack |=> request_r);
 
   a_no_shift_in_capture : assert property (@(posedge clk) disable iff (!i_rst_n)
     !(shift_r && request_r));
@@ -532,7 +532,7 @@ module shk_node
     !(armed_r && request_r));
 
   a_request_after_ack_low : assert property (@(posedge clk) disable iff (assert_off)
-    $rose(request_r) |-> !$past(i_capture_ack));
+    $past(i_rst_n) && $rose(request_r) |-> !$past(i_capture_ack));
 
   a_wait_in_window : assert property (@(posedge clk) disable iff (assert_off)
     request_r |-> wait_r <= cfg.window);
@@ -547,7 +547,7 @@ module shk_node
     (phase_r == PH_CONTROL) |-> word_index_r == '0);
 
   a_framing_stops_core : assert property (@(posedge clk) disable iff (!i_rst_n || cfg_written)
-    framing_r |=> !scan_en_r && !shift_r && !request_r);
+    i_rst_n && framing_r |=> !scan_en_r && !shift_r && !request_r);
 
   a_fail_count_sets_fail : assert property (@(posedge clk) disable iff (!i_rst_n)
     fail_count_r != '0 |-> fail_r);
@@ -557,7 +557,7 @@ module shk_node
 
   // Bus data is not reset, so only valid words are compared.
   a_deselected_latency : assert property (@(posedge clk) disable iff (!i_rst_n)
-    !cfg.enable |=> (out_r.valid == $past(i_bus.valid))
+    i_rst_n && !cfg.enable |=> (out_r.valid == $past(i_bus.valid))
                     && (!out_r.valid || out_r.data == $past(i_bus.data)));
 
 endmodule

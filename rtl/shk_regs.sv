@@ -671,36 +671,36 @@ module shk_regs
 
   // ASSERTIONS
   a_access_after_setup : assert property (@(posedge clk) disable iff (!i_rst_n)
-    (i_apb_psel && i_apb_penable) |-> $past(i_apb_psel) &&
+    $past(i_rst_n) && (i_apb_psel && i_apb_penable) |-> $past(i_apb_psel) &&
       ($past(!i_apb_penable) || $past(!o_apb_pready)));
 
   a_setup_then_access : assert property (@(posedge clk) disable iff (!i_rst_n)
-    (i_apb_psel && !i_apb_penable) |=> (i_apb_psel && i_apb_penable));
+    i_rst_n && (i_apb_psel && !i_apb_penable) |=> (i_apb_psel && i_apb_penable));
 
   a_access_stable : assert property (@(posedge clk) disable iff (!i_rst_n)
-    (i_apb_psel && !i_apb_penable) |=> ($stable(i_apb_paddr) && $stable(i_apb_pwrite) &&
+    i_rst_n && (i_apb_psel && !i_apb_penable) |=> ($stable(i_apb_paddr) && $stable(i_apb_pwrite) &&
       (!i_apb_pwrite || $stable(i_apb_pwdata))));
 
   a_slverr_with_ready : assert property (@(posedge clk)
     o_apb_pslverr |-> (o_apb_pready && i_apb_psel && i_apb_penable));
 
   a_start_pulse : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_ist_start |=> !o_ist_start);
+    i_rst_n && o_ist_start |=> !o_ist_start);
 
   a_start_idle : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_ist_start |-> $past(!i_ist_busy));
+    $past(i_rst_n) && o_ist_start |-> $past(!i_ist_busy));
 
   a_apply_pulse : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_fuse_apply |=> !o_fuse_apply);
+    i_rst_n && o_fuse_apply |=> !o_fuse_apply);
 
   a_program_pulse : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_fuse_program |=> !o_fuse_program);
+    i_rst_n && o_fuse_program |=> !o_fuse_program);
 
   a_cancel_pulse : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_sched_cancel |=> !o_sched_cancel);
+    i_rst_n && o_sched_cancel |=> !o_sched_cancel);
 
   a_relock_pulse : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_auth_relock |=> !o_auth_relock);
+    i_rst_n && o_auth_relock |=> !o_auth_relock);
 
   if (!AUTH_EN) begin : g_no_auth_check
     a_relock_built : assert property (@(posedge clk) disable iff (!i_rst_n)
@@ -708,16 +708,16 @@ module shk_regs
   end
 
   a_pop_pulse : assert property (@(posedge clk) disable iff (!i_rst_n)
-    (o_log_pop != '0) |=> (o_log_pop == '0));
+    i_rst_n && (o_log_pop != '0) |=> (o_log_pop == '0));
 
   a_pop_single : assert property (@(posedge clk) disable iff (!i_rst_n)
     $onehot0(o_log_pop));
 
   a_lock_held : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_ist_lock |=> o_ist_lock);
+    i_rst_n && o_ist_lock |=> o_ist_lock);
 
   a_fbm_error_disables : assert property (@(posedge clk) disable iff (!i_rst_n)
-    i_fbm_error |=> !o_fbm_enable && fbm_error_r);
+    i_rst_n && i_fbm_error |=> !o_fbm_enable && fbm_error_r);
 
   a_fbm_counted_once : assert property (@(posedge clk) disable iff (!i_rst_n)
     !(i_fbm_entry_written && i_fbm_entry_dropped));
@@ -726,9 +726,9 @@ module shk_regs
     fbm_new_buffer |-> !i_fbm_entry_written && !i_fbm_error);
 
   a_fbm_written_stable : assert property (@(posedge clk) disable iff (!i_rst_n)
-    i_fbm_busy && !i_fbm_entry_written |=> $stable(o_fbm_written));
+    i_rst_n && i_fbm_busy && !i_fbm_entry_written |=> $stable(o_fbm_written));
 
   a_irq_set_wins : assert property (@(posedge clk) disable iff (!i_rst_n)
-    (irq_set != '0) |=> ((irq_status_r & $past(irq_set)) == $past(irq_set)));
+    i_rst_n && (irq_set != '0) |=> ((irq_status_r & $past(irq_set)) == $past(irq_set)));
 
 endmodule

@@ -689,7 +689,8 @@ module shk_rep
   a_reload_idle : assert property (@(posedge clk) disable iff (!i_rst_n)
     i_reload |-> mode_r == M_IDLE && !apply_start && !program_start);
   a_reload_restarts : assert property (@(posedge clk) disable iff (!i_rst_n)
-    i_reload |=> load_busy && !o_fuse_status.load_done && o_unfused == '0 && o_load_hold);
+    i_rst_n && i_reload
+    |=> load_busy && !o_fuse_status.load_done && o_unfused == '0 && o_load_hold);
   a_one_owner : assert property (@(posedge clk) disable iff (!i_rst_n)
     !(i_chain_sel && o_loader_owns));
   a_one_operation : assert property (@(posedge clk) disable iff (!i_rst_n)
@@ -699,7 +700,7 @@ module shk_rep
   a_shift_blocked : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_chain_shift |-> o_chain_busy);
   a_blocked_before_shift : assert property (@(posedge clk) disable iff (!i_rst_n)
-    $rose(o_chain_busy) |-> !o_chain_shift);
+    $past(i_rst_n) && $rose(o_chain_busy) |-> !o_chain_shift);
   a_held_during_load : assert property (@(posedge clk) disable iff (!i_rst_n)
     load_busy |-> o_load_hold && o_chain_busy);
   a_program_only_in_program : assert property (@(posedge clk) disable iff (!i_rst_n)
@@ -707,7 +708,8 @@ module shk_rep
   a_clear_only_in_apply : assert property (@(posedge clk) disable iff (!i_rst_n)
     |o_clear_changed |-> apply_busy);
   a_solution_settled : assert property (@(posedge clk) disable iff (!i_rst_n)
-    apply_step && replace |-> $past(apply_busy, 2) && o_apply_slot == $past(o_apply_slot) &&
+    $past(i_rst_n) && apply_step && replace
+    |-> $past(apply_busy, 2) && o_apply_slot == $past(o_apply_slot) &&
     o_apply_slot == $past(o_apply_slot, 2));
   a_apply_idle_engines : assert property (@(posedge clk) disable iff (!i_rst_n)
     apply_busy |-> !(|i_ctrl_busy) && !(|i_analysis_busy));
@@ -716,7 +718,7 @@ module shk_rep
   a_fuse_bit_counted : assert property (@(posedge clk) disable iff (!i_rst_n)
     mode_r == M_CHAIN && from_fuse |-> left_r != '0);
   a_load_ends_quiet : assert property (@(posedge clk) disable iff (!i_rst_n)
-    load_end |-> otp_idle && !otp_need ##1 !o_otp_req);
+    i_rst_n && load_end |-> otp_idle && !otp_need ##1 !o_otp_req);
   a_otp_only_when_busy : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_otp_req |-> load_busy || program_busy);
   a_next_in_table : assert property (@(posedge clk) disable iff (!i_rst_n)

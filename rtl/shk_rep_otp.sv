@@ -236,7 +236,8 @@ module shk_rep_otp
 
   // ASSERTIONS
   a_request_held : assert property (@(posedge clk) disable iff (!i_rst_n)
-    o_otp_req && !i_otp_ready |=> o_otp_req && $stable({o_otp_we, o_otp_addr, o_otp_wdata}));
+    i_rst_n && o_otp_req && !i_otp_ready
+    |=> o_otp_req && $stable({o_otp_we, o_otp_addr, o_otp_wdata}));
   a_no_request_while_reading : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_otp_req |-> !read_out_r && !prog_wait_r);
   a_one_at_a_time : assert property (@(posedge clk) disable iff (!i_rst_n)
@@ -244,7 +245,7 @@ module shk_rep_otp
   a_program_data_held : assert property (@(posedge clk) disable iff (!i_rst_n)
     o_otp_req && o_otp_we |-> i_prog_valid);
   a_read_wanted : assert property (@(posedge clk) disable iff (!i_rst_n)
-    $rose(o_otp_req) && !o_otp_we |-> $past(i_need, 2));
+    $past(i_rst_n) && $rose(o_otp_req) && !o_otp_we |-> $past(i_need, 2));
   a_decision_raised : assert property (@(posedge clk) disable iff (!i_rst_n)
     raise && i_rst_n |=> o_otp_req && o_otp_we == $past(raise_prog) &&
     o_otp_addr == $past(raise_addr));
@@ -254,7 +255,7 @@ module shk_rep_otp
     raise_cur || raise_next |-> !(cur_valid_r && raise_addr == cur_addr_r) &&
     !(next_valid_r && raise_addr == following));
   a_no_request_after_return : assert property (@(posedge clk) disable iff (!i_rst_n)
-    read_returns || o_prog_done |=> !o_otp_req);
+    i_rst_n && (read_returns || o_prog_done) |=> !o_otp_req);
   a_flush_without_decision : assert property (@(posedge clk) disable iff (!i_rst_n)
     i_flush |-> !raise);
   a_fill_cur_loaded : assert property (@(posedge clk) disable iff (!i_rst_n)

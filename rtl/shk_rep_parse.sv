@@ -229,6 +229,6 @@ module shk_rep_parse
   a_group_aligned : assert property (@(posedge clk) disable iff (!i_rst_n)
     i_valid |-> i_pos[LOW_W-1:0] == '0);
   a_bits_in_order : assert property (@(posedge clk) disable iff (!i_rst_n)
-    i_valid |=> !i_valid || i_pos == $past(i_pos) + FUSE_POS_W'(STEP));
+    i_rst_n && i_valid |=> !i_valid || i_pos == $past(i_pos) + FUSE_POS_W'(STEP));
 
 endmodule

@@ -495,7 +495,7 @@ module shk_rep_prog
     phase_r == PH_GATE && o_prog_valid |->
     o_prog_data == (OTP_DATA_W'(1) << i_fuse_used[WORD_BIT_W-1:0]));
   a_start_after_read_back : assert property (@(posedge clk) disable iff (!i_rst_n)
-    flush_r == FL_PROGRAM && $past(flush_r) == FL_VERIFY |-> $past(word_ok));
+    $past(i_rst_n) && flush_r == FL_PROGRAM && $past(flush_r) == FL_VERIFY |-> $past(word_ok));
   a_mem_in_table : assert property (@(posedge clk) disable iff (!i_rst_n)
     encode_r != ENC_IDLE |-> i_mem < MEM_W'(NUM_MEMS));
   a_scan_next : assert property (@(posedge clk) disable iff (!i_rst_n)

@@ -277,14 +277,14 @@ module shk_tap
     o_scan.tdi |-> o_scan.shift);
 
   a_strobe_single_cycle : assert property (@(posedge clk) disable iff (!i_rst_n)
-    (o_scan.capture || o_scan.shift || o_scan.update)
+    i_rst_n && (o_scan.capture || o_scan.shift || o_scan.update)
     |=> !(o_scan.capture || o_scan.shift || o_scan.update));
 
   a_trst_drops_owner : assert property (@(posedge clk) disable iff (!i_rst_n)
-    !trst_sync_n |=> !o_owner && !o_pinbus_en);
+    i_rst_n && !trst_sync_n |=> !o_owner && !o_pinbus_en);
 
   a_reset_state_drops_owner : assert property (@(posedge clk) disable iff (!i_rst_n)
-    in_reset_state |=> !o_owner && !o_pinbus_en);
+    i_rst_n && in_reset_state |=> !o_owner && !o_pinbus_en);
 
   a_tdo_quiet : assert property (@(posedge clk) disable iff (!i_rst_n)
     !o_tdo_en |-> !o_tdo);
@@ -305,9 +305,9 @@ module shk_tap
     !tap_open |-> !(o_scan.capture || o_scan.shift || o_scan.update || o_scan.tdi));
 
   a_lock_clears_pinbus : assert property (@(posedge clk) disable iff (!i_rst_n)
-    !tap_open |=> !pinbus_en_r);
+    i_rst_n && !tap_open |=> !pinbus_en_r);
 
   a_locked_captures_zero : assert property (@(posedge clk) disable iff (!i_rst_n)
-    capture_dr && !tap_open && !select_idcode |=> dr_shift_r[0] == 1'b0);
+    i_rst_n && capture_dr && !tap_open && !select_idcode |=> dr_shift_r[0] == 1'b0);
 
 endmodule

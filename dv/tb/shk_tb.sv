@@ -249,6 +249,7 @@ module shk_tb
   `include "sched_env.svh"
   `include "sched_tests.svh"
   `include "reset_tests.svh"
+  `include "fix_tests.svh"
 
   // TEST GROUPS IN INITIAL BLOCKS OF THEIR OWN
   // The second simulator builds each initial block as one function, and the main one
@@ -313,6 +314,10 @@ module shk_tb
 `endif
     sched_done = 1'b1;
   end
+
+  bit fix_go = 1'b0;
+  bit fix_found = 1'b0;
+  bit fix_done = 1'b0;
 
   // The pause tests use the scheduler environment, so they come after it.
   `include "pause_tests.svh"
@@ -394,6 +399,11 @@ module shk_tb
       found = sched_found;
     end
     if (!found) begin
+      fix_go = 1'b1;
+      wait (fix_done);
+      found = fix_found;
+    end
+    if (!found) begin
       pause_go = 1'b1;
       wait (pause_done);
       found = pause_found;
@@ -401,6 +411,16 @@ module shk_tb
     if (!found) tb_error($sformatf("unknown test '%s'", name));
 
     tb_finish();
+  end
+
+  // This block comes last, because a process declared before the others would move
+  // their random seeds and change the scenario that each seed of the random test draws.
+  initial begin : fix_group
+    wait (fix_go);
+`ifndef SKIP_FIX_TESTS
+    run_fix_test(group_test, fix_found);
+`endif
+    fix_done = 1'b1;
   end
 
 endmodule

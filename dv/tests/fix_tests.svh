@@ -1,0 +1,121 @@
+// Directed tests of cases that the whole-block random test found.
+
+// ONE-CYCLE RESET
+// i_rst_n is sampled low at a single rising edge. The specification sets no
+// shortest reset, so the block must leave this one exactly as it leaves a
+// long one. The edge comes while the sequencer waits with its next command at
+// the head of the fetch FIFO, and while the logic BIST waits for its grant
+// behind a March group.
+localparam int FIX_WAIT_CYCLES = 4000;
+
+task automatic fix_reset_in_sequencer_wait(); /*verilator no_inline_task*/
+  bit done;
+  int end_command;
+
+  ist_prepare(16, 80);
+  void'(ist_put_wait(FIX_WAIT_CYCLES));
+  void'(ist_put_end());
+  ist_load(32'h0070_0000, 32'h0071_0000);
+  ist_start();
+  wait_cycles(300);
+  reg_expect("IST_STATUS", reg_put("IST_STATUS.busy", 1));
+
+  $display("one-cycle reset in a WAIT, cycle %0d", bus_cycle);
+  sys_reset(1);
+  reg_expect("IST_STATUS", 0);
+  reg_expect("IST_CTRL", 0);
+  reg_expect("IST_PROG_ADDR", 0);
+  if (o_axi_arvalid !== 1'b0 || o_axi_awvalid !== 1'b0 || o_axi_wvalid !== 1'b0) begin
+    tb_error($sformatf("AXI valid outputs %b%b%b after the reset", o_axi_arvalid, o_axi_awvalid,
+                       o_axi_wvalid));
+  end
+  mem_wait_ready();
+
+  // a run right after the reset
+  ist_program_reset();
+  end_command = ist_put_end();
+  ist_load(32'h0072_0000, 32'h0073_0000);
+  ist_start();
+  ist_wait(IST_WAIT_LIMIT, done);
+  ist_check_end(0, end_command, 0);
+  ist_finish_checks();
+endtask
+
+task automatic fix_reset_in_grant_wait(); /*verilator no_inline_task*/
+  logic [31:0] word;
+  sched_state_t zero;
+
+  sched_prepare();
+  sched_resets_setup();
+  sched_start(4'b1010);
+  wait_cycles(60);
+  reg_read("SCHED_STATUS", word);
+  if (reg_get(word, "SCHED_STATUS.waiting") != 32'(SC_LBIST_BIT)) begin
+    tb_error($sformatf("SCHED_STATUS %h before the reset, the logic BIST does not wait", word));
+  end
+
+  $display("one-cycle reset in the logic BIST's wait, cycle %0d", bus_cycle);
+  sys_reset(1);
+  sm_on = 1'b0;
+  lb_tracing = 1'b0;
+  sched_reset();
+  zero.total   = 0;
+  zero.waiting = '0;
+  zero.running = '0;
+  zero.refused = '0;
+  sched_access_after_reset(zero, "first cycle after a one-cycle i_rst_n");
+  lbist_apb_status(lb_state);
+  if (lb_state.busy || lb_state.done || lb_state.refused) begin
+    tb_error($sformatf("logic BIST %s after a one-cycle i_rst_n", lbist_state_text(lb_state)));
+  end
+  if (o_core_shift_en !== '0 || o_core_scan_en !== '0 || o_core_capture_req !== '0) begin
+    tb_error("core controls high after a one-cycle i_rst_n");
+  end
+  if (sm_lb_first >= 0) begin
+    tb_error($sformatf("the waiting logic BIST shifted in cycle %0d", sm_lb_first));
+  end
+  mem_wait_ready();
+endtask
+
+// BUILD.latency reads the latency from before the reset in cycle 0 and the
+// reset configuration's from cycle 1. o_apb_prdata follows i_apb_paddr with
+// psel low.
+task automatic fix_reset_latency(); /*verilator no_inline_task*/
+  logic [31:0] read[2];
+  int nodes[$];
+
+  node_cfg[2].enable = 1'b1;
+  nodes = '{2};
+  node_configure(nodes);
+  reg_expect("BUILD", reg_put("BUILD.latency", 32'(spec_latency(1))), 0,
+             reg_put("BUILD.latency", 32'hFF) | reg_put("BUILD.latency1", 32'hFF));
+  @(negedge clk);
+  i_apb_paddr = reg_addr("BUILD");
+  $display("one-cycle reset with one node enabled, cycle %0d", bus_cycle);
+  sys_reset(1);
+  foreach (read[i]) begin
+    @(negedge clk);
+    read[i] = o_apb_prdata;
+  end
+  if (reg_get(read[0], "BUILD.latency") != 32'(spec_latency(1)) ||
+      reg_get(read[1], "BUILD.latency") != 32'(spec_latency(0)) ||
+      reg_get(read[0], "BUILD.latency1") != 0 || reg_get(read[1], "BUILD.latency1") != 0) begin
+    tb_error($sformatf("BUILD %h in cycle 0 and %h in cycle 1, expected latency %0d, then %0d",
+                       read[0], read[1], spec_latency(1), spec_latency(0)));
+  end
+  mem_wait_ready();
+endtask
+
+task automatic test_fix_reset_one_cycle(); /*verilator no_inline_task*/
+  fix_reset_latency();
+  fix_reset_in_sequencer_wait();
+  fix_reset_in_grant_wait();
+endtask
+
+task automatic run_fix_test(input string name, output bit found); /*verilator no_inline_task*/
+  found = 1'b1;
+  case (name)
+    "fix_reset_one_cycle": test_fix_reset_one_cycle();
+    default: found = 1'b0;
+  endcase
+endtask
