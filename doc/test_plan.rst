@@ -237,8 +237,10 @@ Tests
        cycles 0 and 1, in a sequencer WAIT with the next command held in the
        fetch FIFO, then a run right after it, and while the logic BIST waits
        for its grant behind a March group, with the scheduler and logic BIST
-       status, the core controls and a scan checked after it. No design
-       assertion may fire.)
+       status, the core controls and a scan checked after it, then in a
+       March held on a full fail log and in four analysed Marches at
+       consecutive offsets, with the controller status and no macro access
+       until the load ends. No design assertion may fire.)
    * - Reset from unknown state
      - ``gate_reset_x`` (every control output known after reset and every
        output against the reset tables in the cycle before the first edge,

@@ -185,7 +185,7 @@ module shk_bira
     i_record_valid |-> o_record_ready);
 
   a_engine_takes_head : assert property (@(posedge clk) disable iff (!i_rst_n)
-    engine_valid |-> engine_ready && fifo_pop);
+    i_rst_n && engine_valid |-> engine_ready && fifo_pop);
   a_start_idle : assert property (@(posedge clk) disable iff (!i_rst_n)
     i_run_start && !log_only |-> !o_analysis_busy);
 

@@ -1,11 +1,10 @@
 // Directed tests of cases that the whole-block random test found.
 
 // ONE-CYCLE RESET
-// i_rst_n is sampled low at a single rising edge. The specification sets no
-// shortest reset, so the block must leave this one exactly as it leaves a
-// long one. The edge comes while the sequencer waits with its next command at
-// the head of the fetch FIFO, and while the logic BIST waits for its grant
-// behind a March group.
+// i_rst_n is sampled low at a single rising edge, which must leave the block
+// as a longer reset does. The edge comes while the sequencer waits with its
+// next command at the head of the fetch FIFO, while the logic BIST waits for
+// its grant behind a March group, and in Marches.
 localparam int FIX_WAIT_CYCLES = 4000;
 
 task automatic fix_reset_in_sequencer_wait(); /*verilator no_inline_task*/
@@ -106,10 +105,56 @@ task automatic fix_reset_latency(); /*verilator no_inline_task*/
   mem_wait_ready();
 endtask
 
+// Every r0 read of memory 1 fails. With the fault FIFO as a fail log the
+// March holds on the full FIFO, with a record waiting at the collar and a
+// held operation at the reset edge. With analysis the engine takes a record
+// every second cycle of the read elements, and the reset edge comes at four
+// offsets, each in a March of its own, so that some find a record offered.
+localparam int FIX_HELD_DELAY = 300;
+localparam int FIX_ANALYSIS_DELAY = 120;
+localparam int FIX_ANALYSIS_OFFSETS = 4;
+
+task automatic fix_reset_in_march(input bit analysis, input int delay); /*verilator no_inline_task*/
+  int slots[$];
+  logic [1023:0] status;
+  int size;
+
+  mem_init();
+  for (int m = 0; m < 4; m++) plan_enable[m] = 1'b1;
+  mem_fault(1, FAULT_IO, 0, 2, 1);
+  repair_configure(0, !analysis);
+  mem_start(0);
+  wait_cycles(delay);
+  $display("one-cycle reset in a March, %s, cycle %0d", analysis ? "analysis" : "fail log",
+           bus_cycle);
+  sys_reset(1);
+  // The access of the cycle before the reset edge is logged at that edge.
+  @(negedge clk);
+  for (int m = 0; m < 8; m++) mem_model_clear_log(m);
+
+  slots.push_back(ctrl_status_slot(0));
+  mem_open(slots);
+  mem_seg_read(ctrl_status_slot(0), status);
+  if (status[15:0] !== '0) begin
+    tb_error($sformatf("controller 0 status %h after a one-cycle i_rst_n", status[15:0]));
+  end
+  slots.delete();
+  mem_open(slots);
+  mem_wait_ready();
+  for (int m = 0; m < 8; m++) begin
+    mem_model_log_size(m, size);
+    if (size != 0) tb_error($sformatf("memory %0d accessed after a one-cycle i_rst_n", m));
+  end
+endtask
+
 task automatic test_fix_reset_one_cycle(); /*verilator no_inline_task*/
   fix_reset_latency();
   fix_reset_in_sequencer_wait();
   fix_reset_in_grant_wait();
+  fix_reset_in_march(1'b0, FIX_HELD_DELAY);
+  for (int offset = 0; offset < FIX_ANALYSIS_OFFSETS; offset++) begin
+    fix_reset_in_march(1'b1, FIX_ANALYSIS_DELAY + offset);
+  end
 endtask
 
 task automatic run_fix_test(input string name, output bit found); /*verilator no_inline_task*/
