@@ -1975,6 +1975,14 @@ Each controller has a FIFO of ``FIFO_DEPTH`` records. In log-only operation
 the records stay in it until popped through the FIFO status segment or the
 fail-log registers. A full FIFO pauses the March until a record is popped.
 
+The FIFO is idle, and its configuration segment may be written, only while
+its controller's ``busy``, ``head_valid`` and ``analysis_busy`` are all 0.
+Because ``log_only`` changes bit by bit while the segment shifts (Setup
+network, Operations), a scan through it at another time can hand records of a
+fail log to the engine, and they leave the log unseen. A fail log must
+therefore be drained before a scan whose path holds the FIFO's configuration
+segment, even one that shifts the same value back.
+
 Redundancy analysis
 ~~~~~~~~~~~~~~~~~~~
 
