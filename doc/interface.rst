@@ -1968,6 +1968,17 @@ order of its failing reads, and none is lost or duplicated. The order between
 memories is free. While the FIFO is full, the controller pauses, and the pause
 costs cycles but never changes the sequence of accesses.
 
+A collar with ``latency2`` set keeps the record of one failing read itself,
+so it also pauses its controller when one of its reads fails while its next
+read is already in the macro. With the failing read in cycle ``t`` and the
+collar's next read in cycle ``t + 1``, no operation issues in cycle ``t + 2``,
+the cycle in which the failing read is compared, and the operation due then
+issues in cycle ``t + 3`` at the earliest. A failing read followed by a write
+or by a cycle without access costs no cycle, and so does a failing read of a
+collar with ``latency2`` clear. While a record waits behind a full FIFO or
+another collar's record, its collar pauses the controller as needed, with
+either latency.
+
 Fault FIFO and fail log
 ~~~~~~~~~~~~~~~~~~~~~~~
 

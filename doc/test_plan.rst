@@ -241,6 +241,12 @@ Tests
        March held on a full fail log and in four analysed Marches at
        consecutive offsets, with the controller status and no macro access
        until the load ends. No design assertion may fire.)
+   * - Pause after a failing read at read latency 2
+     - ``fix_lat2_fail_pause`` (memories 8 and 12 of controller 1 in one
+       group, a cell stuck at 1 failing one ``r0``: every access one cycle
+       after the one before it, except one cycle left out after the next
+       read when the failing collar has ``latency2`` set and a read follows,
+       and none when a write follows or the collar has ``latency2`` clear)
    * - Reset from unknown state
      - ``gate_reset_x`` (every control output known after reset and every
        output against the reset tables in the cycle before the first edge,

@@ -157,10 +157,76 @@ task automatic test_fix_reset_one_cycle(); /*verilator no_inline_task*/
   end
 endtask
 
+// PAUSE AFTER A FAILING READ AT READ LATENCY 2
+// Memories 8 (latency2 clear) and 12 (latency2 set) of controller 1 run in one
+// group with up(w0) then up(r0) or up(r0,w0). A cell stuck at 1 in one of them
+// fails the r0 of address 6. Every access follows the one before it by one
+// cycle, except that the failing read of memory 12 followed by a read leaves
+// out the cycle after the read of address 7 (Memory test, Fault records).
+localparam int FIX_FAIL_ROW = 3;  // address 6, column 0
+localparam int FIX_FAIL_ADDR = 6;
+localparam int FIX_WORDS = 32;
+
+task automatic fix_fail_pause(input int failing, input bit read_next); /*verilator no_inline_task*/
+  int ops;
+  int late;
+  int size;
+  int memories[2] = '{8, 12};
+  longint cycle;
+  longint previous;
+  bit write;
+  logic [13:0] addr;
+  logic [63:0] wdata;
+
+  mem_init();
+  plan_enable[8] = 1'b1;
+  plan_enable[12] = 1'b1;
+  plan_latency2[12] = 1'b1;
+  plan_element[1][0] = element_value(1'b0, '{OP_W0});
+  if (read_next) plan_element[1][1] = element_value(1'b0, '{OP_R0});
+  else plan_element[1][1] = element_value(1'b0, '{OP_R0, OP_W0});
+  plan_last[1] = 1;
+  mem_fault(failing, FAULT_STUCK, FIX_FAIL_ROW, 0, 1);
+  mem_configure(1);
+  mem_run(1, 1'b0);
+
+  // the access that comes a cycle late: the first of address 8 in element 1
+  ops = read_next ? 1 : 2;
+  late = (failing == 12 && read_next) ? FIX_WORDS + ops * (FIX_FAIL_ADDR + 2) : -1;
+  foreach (memories[k]) begin
+    mem_model_log_size(memories[k], size);
+    if (size != FIX_WORDS * (1 + ops)) begin
+      tb_error($sformatf("memory %0d: %0d accesses, expected %0d", memories[k], size,
+                         FIX_WORDS * (1 + ops)));
+      continue;
+    end
+    previous = -1;
+    for (int i = 0; i < size; i++) begin
+      mem_model_access(memories[k], i, cycle, write, addr, wdata);
+      if (i > 0 && cycle - previous != ((i == late) ? 2 : 1)) begin
+        tb_error($sformatf("memory %0d access %0d in cycle %0d, %0d after the one before, %s %0d",
+                           memories[k], i, cycle, cycle - previous, "expected",
+                           (i == late) ? 2 : 1));
+      end
+      previous = cycle;
+    end
+  end
+endtask
+
+task automatic test_fix_lat2_fail_pause(); /*verilator no_inline_task*/
+  $display("failing read of memory 12 (latency2 set) followed by a read");
+  fix_fail_pause(12, 1'b1);
+  $display("failing read of memory 12 followed by a write");
+  fix_fail_pause(12, 1'b0);
+  $display("failing read of memory 8 (latency2 clear) followed by a read");
+  fix_fail_pause(8, 1'b1);
+endtask
+
 task automatic run_fix_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "fix_reset_one_cycle": test_fix_reset_one_cycle();
+    "fix_lat2_fail_pause": test_fix_lat2_fail_pause();
     default: found = 1'b0;
   endcase
 endtask
