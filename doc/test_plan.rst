@@ -240,7 +240,11 @@ Tests
        status, the core controls and a scan checked after it, then in a
        March held on a full fail log and in four analysed Marches at
        consecutive offsets, with the controller status and no macro access
-       until the load ends. No design assertion may fire.)
+       until the load ends. No design assertion may fire.) and
+       ``fix_power_up_one_cycle`` (a single reset edge at power-up, from the
+       unknown and from a random state, with ``+POWER_UP_HOLD=1``: the reset
+       table's control outputs known in cycles 0 and 1, ``BUILD``'s latency
+       fields at their reset values from cycle 1)
    * - Pause after a failing read at read latency 2
      - ``fix_lat2_fail_pause`` (memories 8 and 12 of controller 1 in one
        group, a cell stuck at 1 failing one ``r0``: every access one cycle

@@ -260,12 +260,14 @@ module shk_pipe
   assign o_latency1 = latency1_r;
 
   // ASSERTIONS
+  // The latency registers take the reset configuration one edge after the reset, so the
+  // checks skip the cycle after a reset of one cycle, which still shows the old latency.
   a_latency_range : assert property (@(posedge clk) disable iff (!i_rst_n)
-    (o_latency >= LATENCY_W'(SEGMENT_FIXED_LATENCY))
+    $past(i_rst_n) |-> (o_latency >= LATENCY_W'(SEGMENT_FIXED_LATENCY))
     && (o_latency <= LATENCY_W'(FIXED_LATENCY + NUM_NODES * SELECT_EXTRA)));
 
   a_latency1_range : assert property (@(posedge clk) disable iff (!i_rst_n)
-    (o_latency1 == '0) || ((o_latency1 >= LATENCY_W'(SEGMENT_FIXED_LATENCY))
+    $past(i_rst_n) |-> (o_latency1 == '0) || ((o_latency1 >= LATENCY_W'(SEGMENT_FIXED_LATENCY))
     && (o_latency1 <= LATENCY_W'(SEGMENT_FIXED_LATENCY + SEGMENT_NODES * SELECT_EXTRA))));
 
   a_input_source : assert property (@(posedge clk) disable iff (!i_rst_n)

@@ -337,13 +337,16 @@ module shk_tb
   initial begin : main
     string name;
     bit found;
+    int power_up_hold;
 
     if (!$value$plusargs("TEST=%s", name)) begin
       $fatal(1, "no test given, use +TEST=<name>");
     end
     $display("test %s", name);
 
-    sys_reset(10);
+    // +POWER_UP_HOLD sets the cycles of the power-up reset.
+    if (!$value$plusargs("POWER_UP_HOLD=%d", power_up_hold)) power_up_hold = 10;
+    sys_reset(power_up_hold);
 
     found = 1'b0;
 `ifndef SKIP_SETUP_TESTS

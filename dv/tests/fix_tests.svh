@@ -157,6 +157,43 @@ task automatic test_fix_reset_one_cycle(); /*verilator no_inline_task*/
   end
 endtask
 
+// ONE-CYCLE RESET AT POWER-UP
+// Run with +POWER_UP_HOLD=1, so that the first reset is a single edge from the
+// unknown state. The table's outputs must be known and at their values from
+// cycle 0, and BUILD's latency fields must hold their reset values from cycle 1.
+localparam int FIX_POWER_UP_CHECKED = 2;
+
+task automatic test_fix_power_up_one_cycle(); /*verilator no_inline_task*/
+  int hold;
+  logic [31:0] word;
+
+  if (!$value$plusargs("POWER_UP_HOLD=%d", hold) || hold != 1) begin
+    tb_error("fix_power_up_one_cycle needs +POWER_UP_HOLD=1");
+  end
+  i_apb_paddr = reg_addr("BUILD");
+  for (int cycle = 0; cycle < FIX_POWER_UP_CHECKED; cycle++) begin
+    @(negedge clk);
+    if (o_tbus_valid !== 1'b0 || o_tbus1_valid !== 1'b0 || o_core_scan_en !== '0 ||
+        o_core_shift_en !== '0 || o_core_capture_req !== '0 || o_mem_ready !== '0 ||
+        o_mem_ce !== '0 || o_otp_req !== 1'b0 || o_axi_arvalid !== 1'b0 ||
+        o_axi_awvalid !== 1'b0 || o_axi_wvalid !== 1'b0 || o_apb_pready !== 1'b1 ||
+        o_irq !== 1'b0 || o_tdo_en !== 1'b0) begin
+      tb_error($sformatf("cycle %0d after a one-cycle power-up reset: an output off its reset value",
+                         cycle));
+    end
+  end
+  word = o_apb_prdata;
+  if (reg_get(word, "BUILD.latency") != 32'(spec_latency(0)) ||
+      reg_get(word, "BUILD.latency1") != 0) begin
+    tb_error($sformatf("BUILD %h in cycle 1, expected latency %0d and latency1 0", word,
+                       spec_latency(0)));
+  end
+  mem_wait_ready();
+  reg_expect("IST_STATUS", 0);
+  reg_expect("LBIST_STATUS", 0);
+  reg_expect("SCHED_STATUS", 0);
+endtask
+
 // PAUSE AFTER A FAILING READ AT READ LATENCY 2
 // Memories 8 (latency2 clear) and 12 (latency2 set) of controller 1 run in one
 // group with up(w0) then up(r0) or up(r0,w0). A cell stuck at 1 in one of them
@@ -227,6 +264,7 @@ task automatic run_fix_test(input string name, output bit found); /*verilator no
   case (name)
     "fix_reset_one_cycle": test_fix_reset_one_cycle();
     "fix_lat2_fail_pause": test_fix_lat2_fail_pause();
+    "fix_power_up_one_cycle": test_fix_power_up_one_cycle();
     default: found = 1'b0;
   endcase
 endtask
