@@ -508,6 +508,11 @@ release: cycle 0 is the first cycle in which ``i_rst_n`` is high, so the
 rising edge at the end of cycle 0 is the first that samples it high. Every
 register still holds its reset value in cycle 0.
 
+A reset can be as short as one cycle. A single rising edge that samples
+``i_rst_n`` low leaves every unit in the state that a longer reset leaves, and
+the rules of this section then hold from cycle 0 as after any reset. Only the
+latency fields of ``BUILD`` differ (see the table below).
+
 When ``i_rst_n`` rises, every SIB is closed, every configuration field holds
 its reset value, the pin-bus enable is 0, every shadow register is 0, and the
 fuse load starts on its own. Memories are held (``o_mem_ready`` low) until the
@@ -621,7 +626,9 @@ controller's configuration segment still holds its reset value.
      - The register at ``i_apb_paddr`` as it reads after reset, whatever
        ``i_apb_psel`` and ``i_apb_penable`` are, and 0 at an unmapped or
        unaligned address. ``BUILD.latency`` and ``BUILD.latency1`` take
-       their values at the second edge that samples ``i_rst_n`` low.
+       their values at the second edge that samples ``i_rst_n`` low. After a
+       reset of one cycle they read the latencies from before the reset in
+       cycle 0 and take their values at the edge that ends it.
      - The current value of the register at ``i_apb_paddr``, by the same
        rule
    * - ``o_irq``
@@ -1961,12 +1968,31 @@ order of its failing reads, and none is lost or duplicated. The order between
 memories is free. While the FIFO is full, the controller pauses, and the pause
 costs cycles but never changes the sequence of accesses.
 
+A collar with ``latency2`` set keeps the record of one failing read itself,
+so it also pauses its controller when one of its reads fails while its next
+read is already in the macro. With the failing read in cycle ``t`` and the
+collar's next read in cycle ``t + 1``, no operation issues in cycle ``t + 2``,
+the cycle in which the failing read is compared, and the operation due then
+issues in cycle ``t + 3`` at the earliest. A failing read followed by a write
+or by a cycle without access costs no cycle, and so does a failing read of a
+collar with ``latency2`` clear. While a record waits behind a full FIFO or
+another collar's record, its collar pauses the controller as needed, with
+either latency.
+
 Fault FIFO and fail log
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Each controller has a FIFO of ``FIFO_DEPTH`` records. In log-only operation
 the records stay in it until popped through the FIFO status segment or the
 fail-log registers. A full FIFO pauses the March until a record is popped.
+
+The FIFO is idle, and its configuration segment may be written, only while
+its controller's ``busy``, ``head_valid`` and ``analysis_busy`` are all 0.
+Because ``log_only`` changes bit by bit while the segment shifts (Setup
+network, Operations), a scan through it at another time can hand records of a
+fail log to the engine, and they leave the log unseen. A fail log must
+therefore be drained before a scan whose path holds the FIFO's configuration
+segment, even one that shifts the same value back.
 
 Redundancy analysis
 ~~~~~~~~~~~~~~~~~~~

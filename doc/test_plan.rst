@@ -256,6 +256,26 @@ Tests
        the load, and in a status scan during a March, with pin words up to
        the cut taken and later ones ignored, TCK edges ignored while it is
        low and an APB read that completes at once)
+   * - One-cycle reset
+     - ``fix_reset_one_cycle`` (``i_rst_n`` sampled low at a single edge:
+       with a node enabled, ``BUILD`` read through ``o_apb_prdata`` in
+       cycles 0 and 1, in a sequencer WAIT with the next command held in the
+       fetch FIFO, then a run right after it, and while the logic BIST waits
+       for its grant behind a March group, with the scheduler and logic BIST
+       status, the core controls and a scan checked after it, then in a
+       March held on a full fail log and in four analysed Marches at
+       consecutive offsets, with the controller status and no macro access
+       until the load ends. No design assertion may fire.) and
+       ``fix_power_up_one_cycle`` (a single reset edge at power-up, from the
+       unknown and from a random state, with ``+POWER_UP_HOLD=1``: the reset
+       table's control outputs known in cycles 0 and 1, ``BUILD``'s latency
+       fields at their reset values from cycle 1)
+   * - Pause after a failing read at read latency 2
+     - ``fix_lat2_fail_pause`` (memories 8 and 12 of controller 1 in one
+       group, a cell stuck at 1 failing one ``r0``: every access one cycle
+       after the one before it, except one cycle left out after the next
+       read when the failing collar has ``latency2`` set and a read follows,
+       and none when a write follows or the collar has ``latency2`` clear)
    * - Reset from unknown state
      - ``gate_reset_x`` (every control output known after reset and every
        output against the reset tables in the cycle before the first edge,

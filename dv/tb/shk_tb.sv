@@ -249,6 +249,7 @@ module shk_tb
   `include "sched_env.svh"
   `include "sched_tests.svh"
   `include "reset_tests.svh"
+  `include "fix_tests.svh"
 
   // TEST GROUPS IN INITIAL BLOCKS OF THEIR OWN
   // The second simulator builds each initial block as one function, and the main one
@@ -314,6 +315,10 @@ module shk_tb
     sched_done = 1'b1;
   end
 
+  bit fix_go = 1'b0;
+  bit fix_found = 1'b0;
+  bit fix_done = 1'b0;
+
   // The pause tests use the scheduler environment, so they come after it.
   `include "pause_tests.svh"
 
@@ -351,13 +356,16 @@ module shk_tb
   initial begin : main
     string name;
     bit found;
+    int power_up_hold;
 
     if (!$value$plusargs("TEST=%s", name)) begin
       $fatal(1, "no test given, use +TEST=<name>");
     end
     $display("test %s", name);
 
-    sys_reset(10);
+    // +POWER_UP_HOLD sets the cycles of the power-up reset.
+    if (!$value$plusargs("POWER_UP_HOLD=%d", power_up_hold)) power_up_hold = 10;
+    sys_reset(power_up_hold);
 
     found = 1'b0;
 `ifndef SKIP_SETUP_TESTS
@@ -413,6 +421,11 @@ module shk_tb
       found = sched_found;
     end
     if (!found) begin
+      fix_go = 1'b1;
+      wait (fix_done);
+      found = fix_found;
+    end
+    if (!found) begin
       pause_go = 1'b1;
       wait (pause_done);
       found = pause_found;
@@ -425,6 +438,16 @@ module shk_tb
     if (!found) tb_error($sformatf("unknown test '%s'", name));
 
     tb_finish();
+  end
+
+  // This block comes last, because a process declared before the others would move
+  // their random seeds and change the scenario that each seed of the random test draws.
+  initial begin : fix_group
+    wait (fix_go);
+`ifndef SKIP_FIX_TESTS
+    run_fix_test(group_test, fix_found);
+`endif
+    fix_done = 1'b1;
   end
 
 endmodule
