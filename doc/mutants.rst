@@ -94,6 +94,11 @@ line is gone.
    "M063", "mbc", "rtl/shk_mbc.sv:369", "index_step = count_down ? (index_r - 1'b1) : (index_r + 1'b1);", "index_step = count_down ? (index_r - 1'b1) : (index_r - 1'b1);", "pause_duration", "killed"
    "M064", "mbc", "rtl/shk_mbc.sv:377", "assign up_to_last = ELEMENTS_ALL >> (ELEMENT_INDEX_W'(NUM_ELEMENTS - 1) - cfg.last);", "assign up_to_last = ELEMENTS_ALL >> (ELEMENT_INDEX_W'(NUM_ELEMENTS + 1) - cfg.last);", "pause_refusal", "killed"
    "M065", "tap", "rtl/shk_tap.sv:254", "assign tdo_d = tdo_en_d & tdo_bit;", "assign tdo_d = tdo_en_d | tdo_bit;", "reset_trst", "killed"
+   "M066", "rf", "rtl/shk_latch_word.sv:14", "if (i_gate) begin", "if (!(i_gate)) begin", "rf_directed", "killed"
+   "M067", "rf", "rtl/shk_clock_gate.sv:26", "assign o_gclk = clk & enable_l;", "assign o_gclk = clk | enable_l;", "rf_directed", "killed"
+   "M068", "rf", "rtl/shk_clock_gate.sv:20", "if (!clk) begin", "if (clk) begin", "rf_directed", "killed"
+   "M069", "rf", "rtl/shk_ram_1r1w.sv:38", "if (i_re) begin", "if (!(i_re)) begin", "mem_faillog_drain", "killed"
+   "M070", "rf", "rtl/shk_rf_1r1w.sv:51", "assign word_write[w] = i_we & (i_waddr == ADDR_W'(w));", "assign word_write[w] = i_we & (i_waddr != ADDR_W'(w));", "rf_directed", "killed"
 
 Checkers on planted bugs
 ------------------------
