@@ -83,13 +83,15 @@ module shk_rf_1r1w #(
   a_raddr_range :
   assert property (@(posedge clk) 32'(i_raddr) < DEPTH);
 
+  // An unwritten word is x, and a write in reset can copy it into another word, so the written
+  // data is compared with its x bits.
   a_read_after_write :
   assert property (@(posedge clk) i_we |=>
-    i_raddr != $past(i_waddr) || o_rdata == $past(i_wdata));
+    i_raddr != $past(i_waddr) || o_rdata === $past(i_wdata));
 
   for (genvar w = 0; w < DEPTH; w++) begin : g_check
     a_word_written :
-    assert property (@(posedge clk) word_write[w] |=> words[w] == $past(i_wdata));
+    assert property (@(posedge clk) word_write[w] |=> words[w] === $past(i_wdata));
 
     a_word_held :
     assert property (@(posedge clk) !word_write[w] && !$isunknown(words[w]) |=>
