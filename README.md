@@ -9,16 +9,21 @@ device's key. Failing memory reads can be uploaded for diagnosis, a power
 budget schedules the concurrent BIST runs, and the bus splits into two
 segments that stream side by side. It targets IHP SG13G2.
 
-This is release 1.4. It adds a pause element to the March microcode, so that
-the controllers find data-retention faults, and the specification now gives
-every output's value in and after each reset and a bound on the time a fuse
-Program takes. To give every output a stated value at reset, the return data
-pins and the AXI write data read 0 while their valid is low, and TDO is 0 in
-reset and outside a shift. Release 1.3 took area out of release 1.2 with
-clock gates, measured hold margins and a registered OTP request, and this
-release keeps its area aim and timing. Every feature below is built and runs
-at the top level, the whole block is laid out at full size and proved equal
-to its RTL, and the known issues at the end list what is still open.
+This is release 1.5. The analysis engines' candidate stores, the fault FIFOs
+and the sequencer's word buffers now keep their bits in latches behind clock
+gates rather than in flip-flops, which takes the logic area after layout from
+1.598 mm² to 1.464 mm² with nothing changed at the ports. A random test now
+draws a whole-block scenario from each seed and runs every unit at once. The
+faults it found were in assertions and in places where the specification was
+silent, so the specification now allows a reset of one cycle, names the hold
+that a failing read of a read-latency-2 collar causes when a read follows it,
+and allows a scan through a fault FIFO's configuration segment only while the
+FIFO is idle. Release 1.4 added the March pause for data-retention test and
+stated every output's value at each reset, and release 1.3 took area out with
+clock gates, measured hold margins and a registered OTP request. Every feature
+below is built and runs at the top level, the whole block is laid out at full
+size and proved equal to its RTL, and the known issues at the end list what is
+still open.
 
 ```
   TCK/TMS/TDI/TRST --> shk_tap --+--> shk_cfg setup network --> node, controller, collar, FIFO, loader, LBIST segments
@@ -91,7 +96,7 @@ test per group also under Verilator.
   repeated. The arbitrated failing read is registered before the fail encoder.
 - **Redundancy analysis.** One engine per controller takes a record per cycle,
   back-to-back records of one memory included, and keeps six candidate
-  repairs per memory in a register file read in the update stage. It starts
+  repairs per memory in a latch register file read in the update stage. It starts
   from the collars' shadow values, held by the chain lock, forces rows and
   I/Os as the specification's rules say, repairs a fault in a replaced line
   with the other kind of spare, and reports status, changed flag and solution
@@ -160,11 +165,21 @@ test per group also under Verilator.
   testbench's C side and uses its offsets.
 - **Clock gates.** Synthesis turns the shared enable of a register bank into
   the library's integrated clock gate (`sg13g2_lgcp_1`), with at most 16
-  registers behind one gate for its single drive strength. The RTL keeps its
-  enables and instantiates no gate. A register with a synchronous reset is
+  registers behind one gate for its single drive strength. The RTL keeps the
+  enables of its registers and instantiates gates only for its latch arrays
+  (below). A register with a synchronous reset is
   reset with its gate open, which the synthesis report checks on the netlist.
   The block is not scan-inserted. A scan insertion would put the scan-enabled
   gate of the library (`sg13g2_slgcp_1`) in place of each gate.
+- **Latch arrays.** The register file behind the engines' candidate stores,
+  the fault FIFOs and the sequencer's word buffers keeps each bit in a latch
+  (`sg13g2_dlhrq_1`). A write register takes the data at the end of the write
+  cycle, and in the high phase of the next cycle the word's clock gates
+  (`shk_clock_gate`, the library's `sg13g2_lgcp_1`, one for every 16 latches)
+  open its latches, which close with the register's value at the falling
+  edge. A read in that cycle passes through the open latches, so the file
+  keeps the flop array's cycle behaviour, back-to-back writes and reads of one
+  word included. The arrays have no reset, as before.
 - **Build options.** `IST_EN`, `BIRA_EN`, `COMPARE_EN`, `LBIST_EN`,
   `AUTH_EN`, `FBM_EN` and `SCHED_EN` builds pass lint, elaboration and a smoke
   test. `BUS_SEGMENTS = 1` builds the single bus of release 1.1 and passes
@@ -174,21 +189,23 @@ test per group also under Verilator.
 
 | Figure | Result | Target | Make target |
 | --- | --- | --- | --- |
-| Node, 16 channels | 1,871 cells (1,881 in release 1.3) | at most 2,500 | `make synth` |
-| Collar, 16K x 64 | 387 cells (386) | at most 600 | `make synth` |
-| Collar, 4K x 64 | 391 cells (382) | at most 600 | `make synth` |
-| Collar, 1K x 32 | 264 cells (265) | at most 600 | `make synth` |
-| Whole block, synthesis | 71,713 cells (71,112 in release 1.3), clock met by 1.03 ns (synthesis estimate, slow corner) | 64 MHz | `make synth` |
-| Clock gates, synthesis | 1,956 gates in front of 12,477 of the 15,723 registers, at most 8 behind one gate, and 4,995 of the 6,027 registers with a reset behind a gate that the reset opens | every reset register reset with its gate open | `make synth` |
-| Timing margin | the same design still meets a 14.06 ns clock (90 % of the period), by 0.02 ns | 10 % of the period on every path | `make synth` |
-| Paths before repair (ideal clock, wires by fan-out) | worst path 1.422 ns (the registers' written count to `o_axi_awaddr`), hold loop 2.233 ns, worst path through the TAP 2.436 ns (TDO latch to `o_tdo`) | every path meets the clock | `make synth` |
-| Whole block, layout | every net routed (99,758), no router DRC violation, worst setup slack 1.530 ns (slow corner) and 2.448 ns (fast), worst hold slack 0.303 ns (slow) and 0.094 ns (fast) | no negative slack at 64 MHz, slow and fast corners | `make pnr` |
-| Logic area, layout | 96,307 cells and 1.598 mm² of logic cells, 24.9 % fewer cells and 15.4 % less area than release 1.2's 128,296 cells and 1.89 mm² (release 1.3: 95,860 cells and 1.591 mm²) | at most 1.61 mm² (15 % less) | `make pnr` |
-| Hold repair, layout | 7,999 delay cells (0.130 mm²) and 3,260 hold buffers (0.024 mm²), against 20,989 delay cells (0.32 mm²) in release 1.2 | within the hold budget below | `make pnr` |
-| Clock gates, layout | all 1,956 gates kept unchanged, enable checks met by 3.465 ns (setup) and 0.451 ns (hold) at the slow corner, 6.254 ns and 0.196 ns at the fast one | no negative slack | `make pnr` |
-| Hold loop, layout | setup 1.530 ns and hold 5.309 ns (slow corner), setup 5.359 ns and hold 3.216 ns (fast) | no negative slack | `make pnr` |
-| Routed netlist equal to the RTL | equivalent, in two proofs (synthesized netlist to RTL in 21 s with synthesis's hints for the 1,956 gates, routed to synthesized netlist in 3 s) | equivalent, no undecided result | `make equiv` |
-| Netlist in the simulator | `fuse_repair_flow` (seed 13), `lbist_gate`, `auth_gate`, `fbm_default_table`, `sched_bringup`, `seg_pins_two_sets`, `gate_gated_shift`, `gate_reset_traffic` and `gate_reset_x` pass on the synthesized netlist with its clock gates and on the routed netlist (`NETLIST=` the layout's), default table | one top-level test through every unit, an unlock, a logic BIST run, a diagnosed March, a scheduled test, a parallel-mode test, the setup network and repair chain shifted through gated segments, a reset in mid-traffic, every output at the specification's reset values from x | `make gate` |
+| Node, 16 channels | 1,866 cells (1,871 in release 1.4) | at most 2,500 | `make synth` |
+| Collar, 16K x 64 | 394 cells (387) | at most 600 | `make synth` |
+| Collar, 4K x 64 | 379 cells (391) | at most 600 | `make synth` |
+| Collar, 1K x 32 | 265 cells (264) | at most 600 | `make synth` |
+| Whole block, synthesis | 69,208 cells and 1.194 mm² (71,713 cells and 1.333 mm² in release 1.4), clock met by 0.04 ns (synthesis estimate, slow corner) | 64 MHz | `make synth` |
+| Analysis engine, synthesis | 6,303 cells and 0.109 mm² for the largest of the three (7,154 cells and 0.150 mm² in release 1.4), its 1,872-bit store in latches | smaller than release 1.4 | `make synth` |
+| Clock gates and latches, synthesis | 1,364 gates of synthesis in front of 6,529 of the 10,041 registers, at most 8 behind one gate, 428 gates of the latch arrays in front of 6,524 of the 6,526 latches, at most 16 behind one, and 4,995 of the 6,027 registers with a reset behind a gate that the reset opens | every reset register reset with its gate open | `make synth` |
+| Timing margin | the same design still meets a 14.06 ns clock (90 % of the period), by 0.09 ns | 10 % of the period on every path | `make synth` |
+| Paths before repair (ideal clock, wires by fan-out) | worst path 1.523 ns (the registers' written count to `o_axi_awaddr`), hold loop 2.046 ns, worst path through the TAP 2.436 ns (TDO latch to `o_tdo`), from a latch array's word through the update back to a register 7.615 ns | every path meets the clock | `make synth` |
+| Whole block, layout | every net routed (97,409), no router DRC violation, worst setup slack 0.420 ns (slow corner) and 1.983 ns (fast), worst hold slack 0.222 ns (slow) and 0.094 ns (fast), no warning from the timer's constraint checks (no unconstrained end point, latch pins included) | no negative slack at 64 MHz, slow and fast corners | `make pnr` |
+| Logic area, layout | 93,958 cells and 1.464 mm² of logic cells, 8.4 % less area than release 1.4's 96,307 cells and 1.598 mm², and 22.6 % less than release 1.2's 1.89 mm² | at most 1.54 mm² | `make pnr` |
+| Hold repair, layout | 7,824 delay cells (0.127 mm²) and 3,163 hold buffers (0.023 mm²), none of them for a latch, against 20,989 delay cells (0.32 mm²) in release 1.2 | within the hold budget below | `make pnr` |
+| Clock gates, layout | all 1,364 gates kept unchanged, enable checks met by 2.914 ns (setup) and 0.480 ns (hold) at the slow corner, 6.031 ns and 0.222 ns at the fast one | no negative slack | `make pnr` |
+| Latch arrays, layout | 6,526 latches, every pin timed. Write register into the open latches: 0.568 ns borrowed of 7.589 ns (slow), 0.381 of 7.726 ns (fast), hold 8.064 ns and 7.858 ns. Read through the latches into the 842 write registers: setup 8.955 ns (slow) and 12.785 ns (fast), hold 0.660 ns and 0.214 ns | no negative slack, no unconstrained latch pin, no added exception | `make pnr` |
+| Hold loop, layout | setup 0.450 ns and hold 5.595 ns (slow corner), setup 4.942 ns and hold 3.323 ns (fast) | no negative slack | `make pnr` |
+| Routed netlist equal to the RTL | equivalent, in two proofs (synthesized netlist to RTL in 37 s with synthesis's hints for its 1,364 gates and the 6,526 latches compared as state, routed to synthesized netlist in 4 s) | equivalent, no undecided result | `make equiv` |
+| Netlist in the simulator | `fuse_repair_flow` (seed 13), `lbist_gate`, `auth_gate`, `fbm_default_table`, `sched_bringup`, `seg_pins_two_sets`, `gate_gated_shift`, `gate_reset_traffic` and `gate_reset_x` pass on the synthesized netlist with its clock gates and latch arrays and on the routed netlist (`NETLIST=` the layout's), default table | one top-level test through every unit, an unlock, a logic BIST run, a diagnosed March, a scheduled test, a parallel-mode test, the setup network and repair chain shifted through gated segments, a reset in mid-traffic, every output at the specification's reset values from x | `make gate` |
 | Logic BIST run time | equal to the specification's formula `2 + (N + 1) L + sum(2 + w_k + d_k)` in every run, 7 cycles for L = 1, N = 1 and an acknowledge after one cycle, up to 48 in the longer runs | the formula | `make test` (`lbist_timing`) |
 | Logic BIST signatures | equal to the C model's on every core, over four seeds and L equal to, shorter and longer than the chains | the C model | `make test` (`lbist_signatures`, `lbist_inject`) |
 | Lock response after a verify | the status scanned right after the verify at TCK = clk/4 shows the TAP open. Ready reads 0 over APB 31 cycles after the nonce is taken and 1 at 34 | the final status at the next Capture-DR, ready from 33 cycles | `make test` (`auth_unlock`) |
@@ -213,15 +230,18 @@ test per group also under Verilator.
 | Line and branch coverage of the RTL | 97.3 % of lines (1,085 of 1,115), 98.9 % of branches (819 of 828), all 142 cover points hit, with the exclusions of `dv/coverage/exclusions.txt` | at least 90 % | `make coverage` |
 | Planted bugs | 53 of 61 killed, 8 proved equivalent, none waived | every row killed or proved, at most two waived | `make mutants` |
 
-The layout of `make pnr` holds 96,307 cells (1.60 mm² of cells, 72.2 % of the
-core of a 1,531 um square die) after the clock tree, port buffers and hold
-repair. One clock tree drives every register, gated or not, so the gates sit
-inside the balanced tree. Its report also gives the reset at 1.553 ns of setup
-and 0.181 ns of hold slack at the worst corners. Memory read data now reaches
-a controller's address index only through the enable of its clock gate, which
-the gate's own check meets by 3.465 ns (slow corner), and the fuse manager's
-walk field no longer reaches the OTP address in one cycle, so both watched
-paths report no timed path.
+The layout of `make pnr` holds 93,958 cells (1.46 mm² of cells, 73.8 % of the
+core of a 1,451 um square die) after the clock tree, port buffers and hold
+repair. One clock tree drives every register and latch, gated or not, so the
+gates sit inside the balanced tree and the tree buffers the gated nets of the
+latch arrays. Its report also gives the reset at 0.420 ns of setup and
+0.142 ns of hold slack at the worst corners. A path into an open latch
+borrows the time it needs and ends there with zero slack, so the report
+takes the worst paths at the other end points and watches the latch arrays
+apart: the write register into the latches, with the time borrowed, and the
+read through the latches back into the write registers. It fails when one of
+these paths is missing, when no latch sits behind a gate, or when the timer's
+own constraint checks give any warning.
 
 Hold repair pads every end point to a margin over the SDC's 0.1 ns hold
 uncertainty: 0.1 ns for paths into registers and 0.16 ns for the output ports,
@@ -229,8 +249,8 @@ which the flow applies in a second repair after the clock tree
 (`syn/cts_post.tcl`). The margins come from six trial layouts of the gated
 design, which lost up to 0.076 ns of hold slack into registers and up to
 0.131 ns to the memory ports between the estimate after the clock tree and
-the routed, extracted result. The final layout lost at most 0.070 ns and
-0.089 ns there (its hold drift lines). The estimates use wire values that
+the routed, extracted result. The final layout lost at most 0.064 ns and
+0.107 ns there (its hold drift lines). The estimates use wire values that
 follow the extraction rules (`syn/layer_rc.tcl`), because the platform's
 values made the long wires and the top of the clock tree too slow and so
 nearly doubled the error at the ports. The hold budget of `make pnr`, by the
@@ -238,12 +258,13 @@ class of end point that each repair cell serves:
 
 | End points | Delay cells | Hold buffers | Area |
 | --- | --- | --- | --- |
-| Memory-port outputs (`o_mem_*`) | 6,148 | 1,111 | 0.108 mm² |
-| Shift and chain bits (segment and shadow registers) | 3 | 1,326 | 0.010 mm² |
-| Gated banks | 811 | 345 | 0.016 mm² |
-| Clock-gate enables | 7 | 7 | under 0.001 mm² |
-| Ungated registers | 1,030 | 471 | 0.020 mm² |
-| Other ports | 0 | 0 | 0 |
+| Memory-port outputs (`o_mem_*`) | 5,943 | 1,417 | 0.107 mm² |
+| Shift and chain bits (segment and shadow registers) | 59 | 1,160 | 0.009 mm² |
+| Gated banks | 721 | 352 | 0.014 mm² |
+| Latches | 0 | 0 | 0 |
+| Clock-gate enables | 4 | 3 | under 0.001 mm² |
+| Ungated registers | 1,096 | 229 | 0.019 mm² |
+| Other ports | 1 | 2 | under 0.001 mm² |
 
 The memory ports keep their delay cells whatever the margin, because the
 macros' hold time of up to 0.85 ns is in their output delays.
@@ -276,52 +297,68 @@ and that in parallel mode every word of a pin pair or lane reaches its own
 segment only. For release 1.4 it proves, by induction over every code and the
 index widths of both tables, that a pause counter ends after exactly the
 code's duration, and within the longest duration if the code changes during
-the pause. All but the node proof are unbounded. Apart from the writer's
+the pause. For release 1.5 it proves, in the multiclock mode with every gate
+closed at the start, that the latch register file gives the same read data
+as its flop cycle model at every rising edge and in every high phase (four
+words of three bits, two gates a word). In the single-clock mode the clock is
+free data and a proof could skip a word's write, so the engine, hold and M021
+proofs read that cycle model from a proof-only file list in place of the
+latch array. All but the node proof are unbounded. Apart from the writer's
 wait, the same properties run in every `make test` as concurrent assertions,
 in the RTL or in the checkers of `dv/checkers`.
 
 With an ideal clock before repair, every path meets the clock, and `make
-synth` fails if one does not. The worst is 1.422 ns, the hold loop (from
-`i_mem_rdata` through compare, grant and hold to `o_mem_ce`) 2.233 ns and the
-worst through the TAP 2.436 ns. The path from the lock through the TAP's
+synth` fails if one does not. The worst is 1.523 ns, the hold loop (from
+`i_mem_rdata` through compare, grant and hold to `o_mem_ce`) 2.046 ns and the
+worst through the TAP 2.436 ns. Paths into a latch are reported apart, and
+the build fails if one into or out of a latch is negative. The path from the lock through the TAP's
 ownership and the restarted fuse load ends at the fuse manager's decision
 register, and like every path through the TAP it has at least those 2.436 ns.
 The reset is timed in synthesis only to open the clock gates, and its buffer
-tree is built in the layout, so its paths are reported apart (0.970 ns
+tree is built in the layout, so its paths are reported apart (0.790 ns
 without a tree). Synthesis spends spare slack on area, which is why the
 margin is checked by the build at 90 % of the period.
 
-Against release 1.3 and the architecture's estimates (not targets), `make
-synth` reports the largest instance of each unit, with its clock gates and the
-registers behind them:
+Against release 1.4 and the architecture's estimates (not targets), `make
+synth` reports the largest instance of each unit, with its clock gates (those
+of synthesis and those of the latch arrays), the registers behind them and
+its latches:
 
-| Unit | Cells | Release 1.3 | Gates | Gated registers | Estimate |
-| --- | --- | --- | --- | --- | --- |
-| Analysis engine, each | 7,154 | 7,121 | 296 | 1,680 of 1,962 | 6,000 |
-| Fuse manager | 3,424 | 3,415 | 97 | 531 of 605 | 2,000 |
-| March controller, each | 2,877 | 2,708 | 54 | 372 of 482 | 1,500, and about 170 for the pause |
-| Fault FIFO, each | 940 | 937 | 46 | 318 of 356 | none given |
-| Node, each | 1,871 | 1,881 | 27 | 206 of 355 | 2,500 (limit) |
-| Collar, 16K x 64 | 387 | 386 | 8 | 54 of 61 | 600 (limit) |
-| Setup-network top | 742 | 744 | 26 | 204 of 213 | 600 |
-| Sequencer | 2,773 | 2,765 | 78 | 548 of 647 | 4,000 |
-| Diagnosis writer | 455 | 446 | 1 | 3 of 17 | 300 |
-| Registers | 1,012 | 1,004 | 19 | 140 of 159 | 1,200 |
-| TAP | 211 | 204 | 7 | 44 of 54 | 400 |
-| Logic BIST | 1,932 | 1,939 | 56 | 438 of 482 | 2,500 |
-| Logic BIST port multiplexers | 346 | 346 | 0 | none | 150 |
-| Test-access lock | 1,620 | 1,604 | 18 | 142 of 342 | 1,600 |
-| Fail-bitmap unit | 1,269 | 1,271 | 38 | 282 of 343 | 2,000 |
-| Scheduler | 1,424 | 1,426 | 25 | 188 of 206 | 1,000 |
-| Pipe with both bus segments | 489 | 473 | 5 | 29 of 109 | 400 for the bus segments |
+| Unit | Cells | Release 1.4 | Gates | Gated registers | Latches | Estimate |
+| --- | --- | --- | --- | --- | --- | --- |
+| Analysis engine, each | 6,303 | 7,154 | 120 | 0 of 324 | 1,872 | 6,000 |
+| Fuse manager | 3,432 | 3,424 | 97 | 531 of 605 | 0 | 2,000 |
+| March controller, each | 2,874 | 2,877 | 54 | 372 of 482 | 0 | 1,500, and about 170 for the pause |
+| Fault FIFO, each | 945 | 940 | 30 | 102 of 167 | 216 | none given |
+| Node, each | 1,866 | 1,871 | 27 | 206 of 355 | 0 | 2,500 (limit) |
+| Collar, 16K x 64 | 394 | 387 | 8 | 54 of 61 | 0 | 600 (limit) |
+| Setup-network top | 743 | 742 | 26 | 204 of 213 | 0 | 600 |
+| Sequencer | 2,802 | 2,773 | 62 | 288 of 452 | 260 | 4,000 |
+| Diagnosis writer | 455 | 455 | 1 | 3 of 17 | 0 | 300 |
+| Registers | 1,007 | 1,012 | 19 | 140 of 159 | 0 | 1,200 |
+| TAP | 207 | 211 | 7 | 44 of 54 | 2 | 400 |
+| Logic BIST | 1,941 | 1,932 | 56 | 438 of 482 | 0 | 2,500 |
+| Logic BIST port multiplexers | 346 | 346 | 0 | none | 0 | 150 |
+| Test-access lock | 1,619 | 1,620 | 18 | 142 of 342 | 0 | 1,600 |
+| Fail-bitmap unit | 1,279 | 1,269 | 38 | 282 of 343 | 0 | 2,000 |
+| Scheduler | 1,427 | 1,424 | 25 | 188 of 206 | 0 | 1,000 |
+| Pipe with both bus segments | 487 | 489 | 5 | 29 of 109 | 0 | 400 for the bus segments |
+
+The engine's area falls from 150,097 µm² to 109,413 µm², each fault FIFO's by
+about 4,100 µm² and the sequencer's by about 2,900 µm², although the FIFOs
+and the sequencer have a few more cells. The latches take a write register of
+one word per array. A trial with 8 latches behind each gate came to about
+3,300 µm² more per engine.
 
 ## Known issues
 
-- **Synthesis margin.** The build at 90 % of the period meets its clock by
-  0.02 ns (0.13 ns in release 1.3). Synthesis trades that slack against area
-  differently from run to run (0.002 ns to 0.23 ns in the builds with clock
-  gates), and the layout meets every path at the slow corner with at least
-  1.53 ns to spare.
+- **Synthesis margin.** The layout estimate of `make synth` meets the clock
+  by 0.04 ns (1.03 ns in release 1.4), on a path from `i_rst_n` to
+  `o_axi_wdata`, and the build at 90 % of the period by 0.09 ns (0.02 ns in
+  release 1.4). Synthesis trades that slack against area differently from run
+  to run (0.002 ns to 0.23 ns in the builds with clock gates). The layout
+  meets every path at the slow corner with at least 0.420 ns to spare (1.530
+  ns in release 1.4), on the reset's path into the TAP.
 - **Area over estimates.** The engine, the fuse manager, the controller, the
   setup-network top, the lock, the logic BIST's port multiplexers, the
   scheduler and the diagnosis writer are over the architecture's estimates, as
@@ -329,10 +366,9 @@ registers behind them:
   with an adder tree of its own per requester, and the writer's beat
   multiplexer, address adder and buffer compare take most of its cells. The
   152 multiplexers of the core ports take two cells each in this library,
-  which the estimates left out. About 1,870 of the engine's 1,960 flip-flops
-  are its 8 x 234-bit candidate store, of which the clock gates now cover
-  1,680 bits. The spare-enable bits of each candidate (576 bits over the three
-  engines) are built as set-only logic and keep their multiplexers.
+  which the estimates left out. The engine is still 303 cells over its
+  estimate with its store in latches, and its 234-bit write register is a
+  plain flip-flop bank that loads every cycle.
 - **Banks left without a gate.** Synthesis leaves an enable as a multiplexer
   where the bank is small, the enable is late or gating saves nothing. The
   lock's key register reloads every cycle and its cipher state shares its hold
@@ -358,10 +394,24 @@ registers behind them:
   The chain class of the hold budget is found by register name (`*shift_r*`,
   `*shadow_r*`, which also takes the TAP's shift registers), so a renamed
   register would move to another class.
-- **Utilization.** The core is 72.3 % full at 60 % utilization. At this die
-  size the 7,301 pins take every track of the edge. Five layouts ran at this
-  setting, all without negative slack, and the release 1.0 failure of hold at
-  60 % came before the clock gates and the measured margins.
+- **Utilization.** The core is 73.8 % full at 60 % utilization, and the die
+  shrank with the logic to 1,451 um. The 7,301 pins take every track of the
+  edge. The layouts at this setting ran without negative slack, and the
+  release 1.0 failure of hold at 60 % came before the clock gates and the
+  measured margins.
+- **Gates of the latch arrays.** Each gate drives 16 latches, within the load
+  that release 1.3 allows the synthesized gates. A layout with one gate per
+  234-bit word, whose gated net the clock tree buffers, came to 1.445 mm²
+  (0.019 mm² less) with setup slack of 0.683 ns and 2.143 ns, hold slack of
+  0.264 ns and 0.096 ns, and about 0.23 ns more latency in the tree. It was
+  not proved equal to the RTL or run in the simulator, so the released split
+  stays at 16 (`LATCHES_PER_GATE`). The gates of the arrays are told apart
+  from those of synthesis by their instance name (`u_cell`).
+- **Latch timing.** A path into an open latch borrows time and shows zero
+  setup slack, so the worst path of the reports is taken at the other end
+  points, and the latch paths are reported apart. The closest latch check is
+  the hold of the read through a latch that opens on the same edge at which
+  the write register samples it, 0.214 ns at the fast corner.
 - **No sign-off beyond the router.** No KLayout DRC or LVS was run on the
   layout and no metal density fill was added.
 - **Equivalence limits.** The routed netlist is proved equal to the RTL
@@ -377,14 +427,26 @@ registers behind them:
   checked as a circuit, and a glitch on a gated clock is left to the cell and
   the layout's enable checks. A planted fault in a gate of a deep unit ended
   with no answer after an hour rather than with a difference, which still
-  fails `make equiv`.
+  fails `make equiv`. The latch arrays are compared as state, latch by
+  latch. The gate wrapper places the library's gate cell for synthesis, so
+  the reference holds that cell too, and the wrapper's behavioural latch and
+  AND (what the simulators run) are not proved against it. A reference with
+  the behavioural gate gave no answer after 1,458 s of 1,800 and left every
+  array latch unpaired. A planted fault that fed one latch from its
+  neighbour's write-register bit ended with no answer after 729 s, naming
+  that latch as the suspect, which fails `make equiv` but gave no
+  counterexample.
 - **Netlist runs.** In the simulator without delays a register behind a gate
   would take its edge a few events after the registers on the plain clock,
   which may already show their new values. The netlist runs therefore use a
   copy of the kit's cell models in which every flip-flop drives its outputs
   through a 10 ps buffer, so every edge of a time step lands before any
-  register output moves. Latches, the gate's own included, keep the kit's
-  models. A pass says nothing about timing.
+  register output moves. The array latches, whose enables come from a gate,
+  get the same 10 ps buffer, because they open in the same step as the
+  registers that read them. `fuse_repair_flow` also passed without it on
+  both netlists, so it guards the order of events rather than a seen
+  failure. The TDO latches and the gate's own latch keep the kit's models. A
+  pass says nothing about timing.
 - **Program time bound.** The specification's worst case (an empty list with
   skip records up to bit 587, then 24 records without spares) was found by a
   search over record sets and list ends, which stopped at list ends of 71
