@@ -79,6 +79,7 @@ typedef struct {
   int32_t element;
   int32_t operation;
   int64_t difference;
+  int32_t delayed; /* cycles the latency-2 rule added before this access */
 } march_access_t;
 
 /* Fail entry, as the 128-bit packing gives it in four 32-bit words */
@@ -109,6 +110,7 @@ typedef struct {
   int entry_count;
   int entry_capacity;
   int retention_reads;
+  int latency2; /* the collar reads with latency 2, and holds after a failing read */
 } march_memory_t;
 
 typedef struct {
@@ -139,6 +141,12 @@ static int64_t *seen_times[MARCH_MEMS];
 static int seen_count[MARCH_MEMS];
 static int seen_capacity[MARCH_MEMS];
 static int use_seen;
+
+/* With use_latency2 set, a collar of read latency 2 whose failing read in
+ * cycle t is followed by its next read in cycle t + 1 leaves cycle t + 2
+ * without an operation, as the specification's fault records section states.
+ * A pause after the read in t + 1 runs through that cycle. */
+static int use_latency2;
 
 /* GEOMETRY */
 static int mux_of(const march_memory_t *memory) { return 1 << memory->col_bits; }
@@ -312,6 +320,7 @@ static march_access_t *add_access(march_memory_t *memory, int addr, int write, u
   access->element = -1;
   access->operation = -1;
   access->difference = 0;
+  access->delayed = 0;
   return access;
 }
 
@@ -562,6 +571,8 @@ int march_run(int controller) {
     int depth;
     int step = 0;
     int64_t next = 2; /* cycle of the next operation, from the grant */
+    int failed[MARCH_SLOTS] = {0}; /* a latency-2 member failed the read of the last step */
+    int lat2_hold = 0;             /* no operation issues in the cycle after this step */
 
     for (int s = 0; s < MARCH_SLOTS; s++) {
       march_memory_t *memory = &memories[controller * MARCH_SLOTS + s];
@@ -583,6 +594,9 @@ int march_run(int controller) {
       int down = value & 1;
       int count = (value >> 1) & 7;
       if (count == 0) {
+        /* a pause runs through the hold */
+        lat2_hold = 0;
+        memset(failed, 0, sizeof(failed));
         next += march_pause_duration(value);
         control->pause[g] += march_pause_duration(value);
         continue;
@@ -604,6 +618,13 @@ int march_run(int controller) {
           int op = (value >> (2 * k + 4)) & 3;
           int write = op & 1;
           int inverted = (op >> 1) & 1;
+          int hold_after = 0;
+          int delayed = lat2_hold;
+          if (lat2_hold) {
+            next++;
+            lat2_hold = 0;
+            memset(failed, 0, sizeof(failed));
+          }
           march_now = next;
           if (control->first[g] < 0) control->first[g] = next;
           control->last_access[g] = next;
@@ -621,6 +642,7 @@ int march_run(int controller) {
               word_write(memory, addr, expected);
             } else {
               uint64_t difference = word_read(memory, addr) ^ expected;
+              if (failed[i]) hold_after = 1;
               access = add_access(memory, addr, 0, 0, step);
               access->difference = (int64_t)difference;
               if (difference) {
@@ -631,9 +653,18 @@ int march_run(int controller) {
             }
             access->element = e;
             access->operation = k;
+            access->delayed = delayed;
             access->time = next;
             march_now = next;
           }
+          for (int i = 0; i < member_count; i++) {
+            const march_access_t *last = members[i]->access_count > 0
+                                             ? &members[i]->accesses[members[i]->access_count - 1]
+                                             : NULL;
+            failed[i] = use_latency2 && members[i]->latency2 && last && last->step == step &&
+                        !last->write && last->difference != 0;
+          }
+          if (use_latency2 && hold_after) lat2_hold = 1;
           step++;
           next++;
         }
@@ -797,4 +828,16 @@ int march_run_seen(int controller) {
   groups = march_run(controller);
   use_seen = 0;
   return groups;
+}
+
+/* LATENCY-2 HOLD */
+void march_set_latency2(int mem, int on) {
+  if (valid_memory(mem)) memories[mem].latency2 = on & 1;
+}
+
+void march_latency2_rule(int on) { use_latency2 = on & 1; }
+
+int march_access_delayed(int mem, int index) {
+  const march_access_t *access = access_at(mem, index);
+  return access ? access->delayed : 0;
 }

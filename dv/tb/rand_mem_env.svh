@@ -288,9 +288,9 @@ function automatic void rand_mem_draw(inout rand_ctx_t ctx); /*verilator no_inli
   end
 
   // Retention cells: either alone on a controller whose run cannot hold
-  // (analysis, no diagnosis, no other failing memory, a collar of read latency
-  // 1), or beside anything, where the March simulator takes the access times
-  // that the memory model saw.
+  // (analysis, no diagnosis, no other failing memory), or beside anything,
+  // where the March simulator takes the access times that the memory model
+  // saw.
   for (int m = 0; m < MEMORIES; m++) rm_fault_profile[m] = rm_draw_profile();
   foreach (running[i]) begin
     int c = running[i];
@@ -299,7 +299,7 @@ function automatic void rand_mem_draw(inout rand_ctx_t ctx); /*verilator no_inli
     if ($urandom_range(0, 99) >= 40) continue;
     for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
       int m = SLOTS_PER_CONTROLLER * c + j;
-      if (plan_enable[m] && (!alone || !plan_latency2[m])) members.push_back(m);
+      if (plan_enable[m]) members.push_back(m);
     end
     if (members.size() == 0) continue;
     rm_retention_mem[c] = members[$urandom_range(0, members.size() - 1)];
@@ -350,17 +350,9 @@ function automatic void rand_mem_draw(inout rand_ctx_t ctx); /*verilator no_inli
            ctx.mem_cycles);
 endfunction
 
-// Some memory of controller c with read latency 2 fails in the prediction.
-function automatic bit rm_failing_latency2(int c); /*verilator no_inline_task*/
-  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
-    int m = SLOTS_PER_CONTROLLER * c + j;
-    if (plan_latency2[m] && march_record_count(m) > 0) return 1'b1;
-  end
-  return 1'b0;
-endfunction
-
-bit rm_strict_hold = 1'b0;
-initial rm_strict_hold = $test$plusargs("RAND_STRICT_HOLD");
+import "DPI-C" function void march_set_latency2(input int mem, input int on);
+import "DPI-C" function void march_latency2_rule(input int on);
+import "DPI-C" function int march_access_delayed(input int mem, input int index);
 
 // PREPARE
 // Memory models and faults, the March simulator's prediction, the analysis
@@ -409,6 +401,7 @@ task automatic rand_mem_prepare(); /*verilator no_inline_task*/
 
   // models of the memories, from the fuse content the last load gave
   march_reset();
+  march_latency2_rule(1);
   fuse_model_table(int'(REPAIR_DEFAULT_TABLE));
   repair_model_reset();
   repair_expect_load();
@@ -418,6 +411,7 @@ task automatic rand_mem_prepare(); /*verilator no_inline_task*/
       tb_error($sformatf("March simulator refused memory %0d", m));
     mem_model_clear(m);
     mem_model_latency(m, plan_latency2[m] ? 2 : 1);
+    march_set_latency2(m, int'(plan_latency2[m]));
     got_records[m].delete();
     rm_collar_fail[m] = 1'b0;
     march_set_collar(m, int'(plan_enable[m]), plan_group[m]);
@@ -463,12 +457,10 @@ task automatic rand_mem_prepare(); /*verilator no_inline_task*/
                  march_retention_found(m));
     end
     // Holds come from a full FIFO, from failing reads of several memories and
-    // from diagnosis, so without them the access times are the stated ones.
-    // The design also holds after some failing reads of a read-latency-2
-    // collar, which the specification does not name, so such a controller is
-    // timed exactly only with +RAND_STRICT_HOLD.
-    rm_timed[c] = failing == 0 || (failing == 1 && !rm_log_only[c] && !rm_diag_mask[c] &&
-                                   (!rm_failing_latency2(c) || rm_strict_hold));
+    // from diagnosis, so without them the access times are the stated ones,
+    // with the cycle that a failing read of a latency-2 collar leaves out
+    // when a read follows it.
+    rm_timed[c] = failing == 0 || (failing == 1 && !rm_log_only[c] && !rm_diag_mask[c]);
     $display("controller %0d: %0d records expected, %0d memories failing, %s, times %s", c,
              rm_records[c], failing, rm_log_only[c] ? "log only" : "analysis",
              rm_timed[c] ? "checked" : "free");
@@ -902,8 +894,10 @@ function automatic void rm_rerun_seen(int c); /*verilator no_inline_task*/
            c, rm_records[c], predicted, march_retention_found(rm_retention_mem[c]), rm_retention_mem[c]);
 endfunction
 
-// Where the run may hold, the gaps between a memory's accesses never shrink,
-// and before the controller's first failing read they are the stated ones.
+// Where the run may hold, the gaps between a memory's accesses never shrink
+// below the stated ones without holds, and before the controller's first
+// failing read they are the stated ones. The cycle after a latency-2 failing
+// read counts as a hold here, because other holds can move the read after it.
 function automatic int rm_check_gaps(int c); /*verilator no_inline_task*/
   int first_group = 8;
   longint first_time = 0;
@@ -923,7 +917,8 @@ function automatic int rm_check_gaps(int c); /*verilator no_inline_task*/
     int m = SLOTS_PER_CONTROLLER * c + j;
     if (!plan_enable[m] || mem_log_length(m) != march_access_count(m)) continue;
     for (int i = 0; i + 1 < march_access_count(m); i++) begin
-      longint stated = march_access_time(m, i + 1) - march_access_time(m, i);
+      longint stated = march_access_time(m, i + 1) - march_access_time(m, i) -
+          march_access_delayed(m, i + 1);
       longint seen = mem_access_cycle(m, i + 1) - mem_access_cycle(m, i);
       bit quiet = plan_group[m] < first_group ||
           (plan_group[m] == first_group && march_access_time(m, i + 1) <= first_time);
