@@ -241,9 +241,7 @@ Tests
        against the C model, and a watchdog in cycles fails a hung seed. CI
        runs the seeds of ``dv/tests/rand.list``, and ``make rand-sweep``
        runs any number of them (below). ``rand_mem_solo`` draws the memory
-       side alone, with the TAP as master and no scan, and with
-       ``+RAND_STRICT_HOLD`` it checks every access time of a controller
-       with one failing memory and no diagnosis against the March model.
+       side alone, with the TAP as master and no scan.
    * - Resets at the ports
      - ``reset_sys`` (``i_rst_n`` in a fuse load, in a March with a PLAY, a
        read burst outstanding, an APB write in its access phase and a TAP
