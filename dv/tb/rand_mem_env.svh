@@ -9,6 +9,7 @@ bit rm_active = 1'b0;  // a scenario is drawn and not forgotten
 bit rm_ctrl_on[CONTROLLERS];
 bit rm_log_only[CONTROLLERS];
 int rm_diag_mask = 0;  // diagnosed controllers
+int rm_diag_limit = 0;  // entries per diagnosis run, 0 for no limit
 rand_diag_t rm_diag = RAND_DIAG_NONE;
 bit rm_repair_end = 1'b0;
 bit rm_pause_used = 1'b0;
@@ -277,6 +278,7 @@ function automatic void rand_mem_draw(inout rand_ctx_t ctx); /*verilator no_inli
 
   // diagnosis, the pins only where pin pair 0 returns no pattern set
   rm_diag_mask = 0;
+  rm_diag_limit = 0;
   rm_diag = RAND_DIAG_NONE;
   if (FBM_EN && $urandom_range(0, 99) < 60) begin
     if (!ctx.pair0_busy && (!IST_EN || $urandom_range(0, 99) < 75)) rm_diag = RAND_DIAG_PINS;
@@ -284,6 +286,7 @@ function automatic void rand_mem_draw(inout rand_ctx_t ctx); /*verilator no_inli
     if (rm_diag != RAND_DIAG_NONE) begin
       foreach (running[i]) if ($urandom_range(0, 1) == 1) rm_diag_mask[running[i]] = 1'b1;
       if (rm_diag_mask == 0) rm_diag_mask[running[$urandom_range(0, running.size() - 1)]] = 1'b1;
+      rm_diag_limit = $urandom_range(0, 99) < 25 ? $urandom_range(1, 60) : 0;
     end
   end
 
@@ -344,10 +347,10 @@ function automatic void rand_mem_draw(inout rand_ctx_t ctx); /*verilator no_inli
   ctx.diag = rm_diag;
   ctx.repair_end = rm_repair_end;
   ctx.mem_cycles = int'(2 * longest + 4000);
-  $display("memory side: controllers %b%b%b, log only %b%b%b, diagnosis %s of %b, scheduler %0d budget %0d, repair end %0d, about %0d cycles",
+  $display("memory side: controllers %b%b%b, log only %b%b%b, diagnosis %s of %b limit %0d, scheduler %0d budget %0d, repair end %0d, about %0d cycles",
            rm_ctrl_on[2], rm_ctrl_on[1], rm_ctrl_on[0], rm_log_only[2], rm_log_only[1],
-           rm_log_only[0], rm_diag.name(), 3'(rm_diag_mask), sc_enable, sc_budget, rm_repair_end,
-           ctx.mem_cycles);
+           rm_log_only[0], rm_diag.name(), 3'(rm_diag_mask), rm_diag_limit, sc_enable, sc_budget,
+           rm_repair_end, ctx.mem_cycles);
 endfunction
 
 import "DPI-C" function void march_set_latency2(input int mem, input int on);
@@ -489,7 +492,7 @@ task automatic rand_mem_prepare(); /*verilator no_inline_task*/
     slots.push_back(FBM_CONFIG_SLOT);
     fbm_pin_quiet = 1'b1;
     mem_open(slots);
-    mem_seg_write(FBM_CONFIG_SLOT, fbm_config_value(rm_diag_mask, 1'b0, 0));
+    mem_seg_write(FBM_CONFIG_SLOT, fbm_config_value(rm_diag_mask, 1'b0, rm_diag_limit));
     mem_open(none);
     wait_cycles(4);
     fbm_pin_words.delete();
@@ -518,7 +521,7 @@ function automatic void rand_mem_config(inout seg_array_t w, inout int slots[$])
     end
   end
   if (rm_diag != RAND_DIAG_PINS) rm_put(w, slots, FBM_CONFIG_SLOT,
-                                        fbm_config_value(rm_diag_mask, 1'b1, 0));
+                                        fbm_config_value(rm_diag_mask, 1'b1, rm_diag_limit));
   rm_put(w, slots, SCHED_CONFIG_SLOT, sched_config_value());
 endfunction
 
@@ -724,6 +727,15 @@ task automatic rm_wait_analysis(); /*verilator no_inline_task*/
   end
 endtask
 
+// Entries that leave the unit: every failing read of the diagnosed
+// controllers, or the first limit of them
+function automatic int rm_entries_sent(); /*verilator no_inline_task*/
+  int total;
+  if (rm_diag == RAND_DIAG_NONE) return 0;
+  total = fbm_model_total(rm_diag_mask);
+  return rm_diag_limit != 0 && rm_diag_limit < total ? rm_diag_limit : total;
+endfunction
+
 // The status segments as the master read them after the runs
 task automatic rm_check_status(input seg_array_t r); /*verilator no_inline_task*/
   for (int c = 0; c < CONTROLLERS; c++) begin
@@ -757,9 +769,11 @@ task automatic rm_check_status(input seg_array_t r); /*verilator no_inline_task*
   if (seg_built(FBM_STATUS_SLOT)) begin
     logic [1023:0] status = r[FBM_STATUS_SLOT];
     int total = rm_diag == RAND_DIAG_NONE ? 0 : fbm_model_total(rm_diag_mask);
-    if (status[FBM_EMPTY] !== 1'b1 || fbm_uploaded(status) != total || fbm_dropped(status) != 0) begin
-      tb_error($sformatf("fail-bitmap status empty %b uploaded %0d dropped %0d, expected 1 %0d 0",
-                         status[FBM_EMPTY], fbm_uploaded(status), fbm_dropped(status), total));
+    if (status[FBM_EMPTY] !== 1'b1 || fbm_uploaded(status) != rm_entries_sent() ||
+        fbm_dropped(status) != total - rm_entries_sent()) begin
+      tb_error($sformatf("fail-bitmap status empty %b uploaded %0d dropped %0d, expected 1 %0d %0d",
+                         status[FBM_EMPTY], fbm_uploaded(status), fbm_dropped(status),
+                         rm_entries_sent(), total - rm_entries_sent()));
     end
   end
   if (seg_built(SCHED_STATUS_SLOT)) begin
@@ -998,19 +1012,23 @@ task automatic rand_mem_check(input seg_array_t r); /*verilator no_inline_task*/
   end
 
   // fail entries, each memory's in the order of its failing reads
+  // With a limit, which failing reads get entries depends on the order of
+  // their moves across memories, so each memory's entries must be the start
+  // of its model entries, and together exactly as many as the limit allows.
   if (rm_diag == RAND_DIAG_PINS) begin
     fbm_pins_end(1'b1);
-    total = fbm_compare(rm_diag_mask, 1'b1);
-    $display("%0d fail entries on the pins", total);
+    total = fbm_compare(rm_diag_mask, rm_diag_limit == 0);
+    $display("%0d fail entries on the pins, limit %0d", total, rm_diag_limit);
   end else if (rm_diag == RAND_DIAG_MEMORY) begin
-    total = fbm_model_total(rm_diag_mask);
     rand_apb_take();
-    fbm_expect_writer(total, 0, 1'b0, 1'b0, 1'b1, "diagnosis writer");
+    fbm_expect_writer(rm_entries_sent(), 0, 1'b0, 1'b0, 1'b1, "diagnosis writer");
     rand_apb_give();
-    fbm_read_buffer(rm_buffer_base, total);
-    void'(fbm_compare(rm_diag_mask, 1'b1));
-    $display("%0d fail entries in the buffer", total);
+    fbm_read_buffer(rm_buffer_base, rm_entries_sent());
+    total = fbm_compare(rm_diag_mask, rm_diag_limit == 0);
+    $display("%0d fail entries in the buffer, limit %0d", total, rm_diag_limit);
   end
+  if (rm_diag != RAND_DIAG_NONE && total != rm_entries_sent())
+    tb_error($sformatf("%0d fail entries, expected %0d", total, rm_entries_sent()));
 
   if (SCHED_EN) rm_check_scheduler();
   else sm_on = 1'b0;
