@@ -35,6 +35,24 @@ task automatic rand_trst(); /*verilator no_inline_task*/
 endtask
 
 // SETUP SCANS
+// Configuration segments of the units that run must be closed from the start
+// scan's Update-DR on, because they shift in place.
+function automatic bit rand_runs_behind(int slot); /*verilator no_inline_task*/
+  case (seg_kind(slot))
+    SEG_CTRL_CONFIG, SEG_FIFO_CONFIG, SEG_COLLAR_CONFIG, SEG_LBIST_CONFIG, SEG_FBM_CONFIG,
+        SEG_SCHED_CONFIG:
+    return 1'b1;
+    default: return 1'b0;
+  endcase
+endfunction
+
+function automatic void rand_check_path(string scan, slot_flags_t open); /*verilator no_inline_task*/
+  for (int s = 0; s < NUM_SLOTS; s++) begin
+    if (open[s] && rand_runs_behind(s))
+      tb_error($sformatf("%s passes through the %s segment", scan, seg_name(s)));
+  end
+endfunction
+
 // Configuration values of the logic BIST and the memory side, and the starts
 function automatic void rand_config_values(output seg_array_t w, output int slots[$]); /*verilator no_inline_task*/
   seg_array_t mem_w;
@@ -95,7 +113,9 @@ task automatic rand_tap_status(); /*verilator no_inline_task*/
   int slots[$];
   rand_mem_status_slots(slots);
   if (slots.size() > 0) begin
+    rand_check_path("the status scan", net_sib_open);
     net_open(slots);
+    rand_check_path("the status scan", net_sib_open);
     net_rw_all(net_shift_back_values(), r);
   end else begin
     r = zero_values();
@@ -135,6 +155,7 @@ task automatic rand_tap_scenario(output bit reset_done); /*verilator no_inline_t
   if (slots.size() > 0) begin
     net_open(slots);
     rand_lbist_arm();
+    rand_check_path("the start scan", net_sib_open);
     net_rw_all(w, r);
     rand_ctx.start_cycle = lb_update_edge;
     rand_ctx.start_exact = 1'b0;
@@ -221,6 +242,7 @@ task automatic rand_ist_scenario(output bit reset_done); /*verilator no_inline_t
   if (start_slots.size() > 0) begin
     w = net_shift_back_values();
     foreach (start_slots[i]) w[start_slots[i]] = start_w[start_slots[i]];
+    rand_check_path("the program's start scan", ist_open);
     void'(ist_put_scan(w, ist_flags(none), 1'b0));
   end
   if (!rand_ctx.parallel) begin
@@ -241,6 +263,9 @@ task automatic rand_ist_scenario(output bit reset_done); /*verilator no_inline_t
     candidates.push_back(ist_put_word({CMD_WAIT_DONE, rand_lbist_on(), 3'(mask),
                                        24'(RAND_WAIT_DONE_TIMEOUT)}));
   end
+  // The status scans must not pass through a configuration segment: a fault
+  // FIFO's would hand fail-log records to the engine while it shifts in place.
+  slots.delete();
   rand_mem_status_slots(slots);
   for (int n = 0; n < NUM_NODES; n++) begin
     if (rand_ctx.scan_nodes[n]) begin
@@ -254,7 +279,9 @@ task automatic rand_ist_scenario(output bit reset_done); /*verilator no_inline_t
   end
   if (slots.size() == 0) slots.push_back(GLOBAL_SLOT);
   candidates.push_back(ist_program.size());
+  rand_check_path("the program's status scan", ist_open);
   void'(ist_put_open(slots, 1'b0));
+  rand_check_path("the program's status scan", ist_open);
   candidates.push_back(ist_program.size());
   scan = ist_put_scan(net_shift_back_values(), ist_flags(none), 1'b1);
   end_command = ist_put_end();
