@@ -241,7 +241,11 @@ Tests
        against the C model, and a watchdog in cycles fails a hung seed. CI
        runs the seeds of ``dv/tests/rand.list``, and ``make rand-sweep``
        runs any number of them (below). ``rand_mem_solo`` draws the memory
-       side alone, with the TAP as master and no scan.
+       side alone, with the TAP as master and no scan. In both tests a
+       controller with no failing read, or with one failing memory,
+       analysis on and no diagnosis, has every access time checked against
+       the March model, which leaves out the cycle after a failing read of a
+       latency-2 collar that a read follows.
    * - Resets at the ports
      - ``reset_sys`` (``i_rst_n`` in a fuse load, in a March with a PLAY, a
        read burst outstanding, an APB write in its access phase and a TAP
