@@ -252,6 +252,7 @@ endfunction
 function automatic void rand_mem_draw(inout rand_ctx_t ctx); /*verilator no_inline_task*/
   int running[$];
   longint longest = 0;
+  int repair_end;
 
   rm_active = 1'b1;
   rm_trst = 1'b0;
@@ -344,6 +345,11 @@ function automatic void rand_mem_draw(inout rand_ctx_t ctx); /*verilator no_inli
   if (rm_buffer_size > 65535) rm_buffer_size = 65535;
 
   rm_repair_end = !log_only_fixed() && $urandom_range(0, 99) < 20;
+  if (ctx.scenario == 0 && $value$plusargs("RAND_REPAIR_END=%d", repair_end)) begin
+    if (repair_end != 0 && log_only_fixed())
+      tb_error("a repair end was asked for, but this build has no analysis");
+    rm_repair_end = repair_end != 0 && !log_only_fixed();
+  end
   ctx.diag = rm_diag;
   ctx.repair_end = rm_repair_end;
   ctx.mem_cycles = int'(2 * longest + 4000);
