@@ -428,8 +428,15 @@ task automatic test_rand_block(); /*verilator no_inline_task*/
   $display("rand_block: %0d scenarios, ended in cycle %0d", scenario + 1, bus_cycle);
 endtask
 
+// +RAND_SEED reseeds this process, so that the draws no longer depend on the
+// simulator's seeding of the processes before it.
 task automatic run_rand_test(input string name, output bit found); /*verilator no_inline_task*/
+  int seed;
   found = 1'b1;
+  if ($value$plusargs("RAND_SEED=%d", seed)) begin
+    process::self().srandom(seed);
+    $display("random draws seeded with %0d", seed);
+  end
   case (name)
     "rand_block": test_rand_block();
     "rand_mem_solo": test_rand_mem_solo();
