@@ -9,6 +9,7 @@ bit rm_active = 1'b0;  // a scenario is drawn and not forgotten
 bit rm_ctrl_on[CONTROLLERS];
 bit rm_log_only[CONTROLLERS];
 int rm_diag_mask = 0;  // diagnosed controllers
+int rm_diag_limit = 0;  // entries per diagnosis run, 0 for no limit
 rand_diag_t rm_diag = RAND_DIAG_NONE;
 bit rm_repair_end = 1'b0;
 bit rm_pause_used = 1'b0;
@@ -251,6 +252,7 @@ endfunction
 function automatic void rand_mem_draw(inout rand_ctx_t ctx); /*verilator no_inline_task*/
   int running[$];
   longint longest = 0;
+  int repair_end;
 
   rm_active = 1'b1;
   rm_trst = 1'b0;
@@ -277,6 +279,7 @@ function automatic void rand_mem_draw(inout rand_ctx_t ctx); /*verilator no_inli
 
   // diagnosis, the pins only where pin pair 0 returns no pattern set
   rm_diag_mask = 0;
+  rm_diag_limit = 0;
   rm_diag = RAND_DIAG_NONE;
   if (FBM_EN && $urandom_range(0, 99) < 60) begin
     if (!ctx.pair0_busy && (!IST_EN || $urandom_range(0, 99) < 75)) rm_diag = RAND_DIAG_PINS;
@@ -284,13 +287,14 @@ function automatic void rand_mem_draw(inout rand_ctx_t ctx); /*verilator no_inli
     if (rm_diag != RAND_DIAG_NONE) begin
       foreach (running[i]) if ($urandom_range(0, 1) == 1) rm_diag_mask[running[i]] = 1'b1;
       if (rm_diag_mask == 0) rm_diag_mask[running[$urandom_range(0, running.size() - 1)]] = 1'b1;
+      rm_diag_limit = $urandom_range(0, 99) < 25 ? $urandom_range(1, 60) : 0;
     end
   end
 
   // Retention cells: either alone on a controller whose run cannot hold
-  // (analysis, no diagnosis, no other failing memory, a collar of read latency
-  // 1), or beside anything, where the March simulator takes the access times
-  // that the memory model saw.
+  // (analysis, no diagnosis, no other failing memory), or beside anything,
+  // where the March simulator takes the access times that the memory model
+  // saw.
   for (int m = 0; m < MEMORIES; m++) rm_fault_profile[m] = rm_draw_profile();
   foreach (running[i]) begin
     int c = running[i];
@@ -299,7 +303,7 @@ function automatic void rand_mem_draw(inout rand_ctx_t ctx); /*verilator no_inli
     if ($urandom_range(0, 99) >= 40) continue;
     for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
       int m = SLOTS_PER_CONTROLLER * c + j;
-      if (plan_enable[m] && (!alone || !plan_latency2[m])) members.push_back(m);
+      if (plan_enable[m]) members.push_back(m);
     end
     if (members.size() == 0) continue;
     rm_retention_mem[c] = members[$urandom_range(0, members.size() - 1)];
@@ -341,26 +345,23 @@ function automatic void rand_mem_draw(inout rand_ctx_t ctx); /*verilator no_inli
   if (rm_buffer_size > 65535) rm_buffer_size = 65535;
 
   rm_repair_end = !log_only_fixed() && $urandom_range(0, 99) < 20;
+  if (ctx.scenario == 0 && $value$plusargs("RAND_REPAIR_END=%d", repair_end)) begin
+    if (repair_end != 0 && log_only_fixed())
+      tb_error("a repair end was asked for, but this build has no analysis");
+    rm_repair_end = repair_end != 0 && !log_only_fixed();
+  end
   ctx.diag = rm_diag;
   ctx.repair_end = rm_repair_end;
   ctx.mem_cycles = int'(2 * longest + 4000);
-  $display("memory side: controllers %b%b%b, log only %b%b%b, diagnosis %s of %b, scheduler %0d budget %0d, repair end %0d, about %0d cycles",
+  $display("memory side: controllers %b%b%b, log only %b%b%b, diagnosis %s of %b limit %0d, scheduler %0d budget %0d, repair end %0d, about %0d cycles",
            rm_ctrl_on[2], rm_ctrl_on[1], rm_ctrl_on[0], rm_log_only[2], rm_log_only[1],
-           rm_log_only[0], rm_diag.name(), 3'(rm_diag_mask), sc_enable, sc_budget, rm_repair_end,
-           ctx.mem_cycles);
+           rm_log_only[0], rm_diag.name(), 3'(rm_diag_mask), rm_diag_limit, sc_enable, sc_budget,
+           rm_repair_end, ctx.mem_cycles);
 endfunction
 
-// Some memory of controller c with read latency 2 fails in the prediction.
-function automatic bit rm_failing_latency2(int c); /*verilator no_inline_task*/
-  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
-    int m = SLOTS_PER_CONTROLLER * c + j;
-    if (plan_latency2[m] && march_record_count(m) > 0) return 1'b1;
-  end
-  return 1'b0;
-endfunction
-
-bit rm_strict_hold = 1'b0;
-initial rm_strict_hold = $test$plusargs("RAND_STRICT_HOLD");
+import "DPI-C" function void march_set_latency2(input int mem, input int on);
+import "DPI-C" function void march_latency2_rule(input int on);
+import "DPI-C" function int march_access_delayed(input int mem, input int index);
 
 // PREPARE
 // Memory models and faults, the March simulator's prediction, the analysis
@@ -409,6 +410,7 @@ task automatic rand_mem_prepare(); /*verilator no_inline_task*/
 
   // models of the memories, from the fuse content the last load gave
   march_reset();
+  march_latency2_rule(1);
   fuse_model_table(int'(REPAIR_DEFAULT_TABLE));
   repair_model_reset();
   repair_expect_load();
@@ -418,6 +420,7 @@ task automatic rand_mem_prepare(); /*verilator no_inline_task*/
       tb_error($sformatf("March simulator refused memory %0d", m));
     mem_model_clear(m);
     mem_model_latency(m, plan_latency2[m] ? 2 : 1);
+    march_set_latency2(m, int'(plan_latency2[m]));
     got_records[m].delete();
     rm_collar_fail[m] = 1'b0;
     march_set_collar(m, int'(plan_enable[m]), plan_group[m]);
@@ -463,12 +466,10 @@ task automatic rand_mem_prepare(); /*verilator no_inline_task*/
                  march_retention_found(m));
     end
     // Holds come from a full FIFO, from failing reads of several memories and
-    // from diagnosis, so without them the access times are the stated ones.
-    // The design also holds after some failing reads of a read-latency-2
-    // collar, which the specification does not name, so such a controller is
-    // timed exactly only with +RAND_STRICT_HOLD.
-    rm_timed[c] = failing == 0 || (failing == 1 && !rm_log_only[c] && !rm_diag_mask[c] &&
-                                   (!rm_failing_latency2(c) || rm_strict_hold));
+    // from diagnosis, so without them the access times are the stated ones,
+    // with the cycle that a failing read of a latency-2 collar leaves out
+    // when a read follows it.
+    rm_timed[c] = failing == 0 || (failing == 1 && !rm_log_only[c] && !rm_diag_mask[c]);
     $display("controller %0d: %0d records expected, %0d memories failing, %s, times %s", c,
              rm_records[c], failing, rm_log_only[c] ? "log only" : "analysis",
              rm_timed[c] ? "checked" : "free");
@@ -497,7 +498,7 @@ task automatic rand_mem_prepare(); /*verilator no_inline_task*/
     slots.push_back(FBM_CONFIG_SLOT);
     fbm_pin_quiet = 1'b1;
     mem_open(slots);
-    mem_seg_write(FBM_CONFIG_SLOT, fbm_config_value(rm_diag_mask, 1'b0, 0));
+    mem_seg_write(FBM_CONFIG_SLOT, fbm_config_value(rm_diag_mask, 1'b0, rm_diag_limit));
     mem_open(none);
     wait_cycles(4);
     fbm_pin_words.delete();
@@ -526,7 +527,7 @@ function automatic void rand_mem_config(inout seg_array_t w, inout int slots[$])
     end
   end
   if (rm_diag != RAND_DIAG_PINS) rm_put(w, slots, FBM_CONFIG_SLOT,
-                                        fbm_config_value(rm_diag_mask, 1'b1, 0));
+                                        fbm_config_value(rm_diag_mask, 1'b1, rm_diag_limit));
   rm_put(w, slots, SCHED_CONFIG_SLOT, sched_config_value());
 endfunction
 
@@ -732,6 +733,15 @@ task automatic rm_wait_analysis(); /*verilator no_inline_task*/
   end
 endtask
 
+// Entries that leave the unit: every failing read of the diagnosed
+// controllers, or the first limit of them
+function automatic int rm_entries_sent(); /*verilator no_inline_task*/
+  int total;
+  if (rm_diag == RAND_DIAG_NONE) return 0;
+  total = fbm_model_total(rm_diag_mask);
+  return rm_diag_limit != 0 && rm_diag_limit < total ? rm_diag_limit : total;
+endfunction
+
 // The status segments as the master read them after the runs
 task automatic rm_check_status(input seg_array_t r); /*verilator no_inline_task*/
   for (int c = 0; c < CONTROLLERS; c++) begin
@@ -765,9 +775,11 @@ task automatic rm_check_status(input seg_array_t r); /*verilator no_inline_task*
   if (seg_built(FBM_STATUS_SLOT)) begin
     logic [1023:0] status = r[FBM_STATUS_SLOT];
     int total = rm_diag == RAND_DIAG_NONE ? 0 : fbm_model_total(rm_diag_mask);
-    if (status[FBM_EMPTY] !== 1'b1 || fbm_uploaded(status) != total || fbm_dropped(status) != 0) begin
-      tb_error($sformatf("fail-bitmap status empty %b uploaded %0d dropped %0d, expected 1 %0d 0",
-                         status[FBM_EMPTY], fbm_uploaded(status), fbm_dropped(status), total));
+    if (status[FBM_EMPTY] !== 1'b1 || fbm_uploaded(status) != rm_entries_sent() ||
+        fbm_dropped(status) != total - rm_entries_sent()) begin
+      tb_error($sformatf("fail-bitmap status empty %b uploaded %0d dropped %0d, expected 1 %0d %0d",
+                         status[FBM_EMPTY], fbm_uploaded(status), fbm_dropped(status),
+                         rm_entries_sent(), total - rm_entries_sent()));
     end
   end
   if (seg_built(SCHED_STATUS_SLOT)) begin
@@ -902,8 +914,10 @@ function automatic void rm_rerun_seen(int c); /*verilator no_inline_task*/
            c, rm_records[c], predicted, march_retention_found(rm_retention_mem[c]), rm_retention_mem[c]);
 endfunction
 
-// Where the run may hold, the gaps between a memory's accesses never shrink,
-// and before the controller's first failing read they are the stated ones.
+// Where the run may hold, the gaps between a memory's accesses never shrink
+// below the stated ones without holds, and before the controller's first
+// failing read they are the stated ones. The cycle after a latency-2 failing
+// read counts as a hold here, because other holds can move the read after it.
 function automatic int rm_check_gaps(int c); /*verilator no_inline_task*/
   int first_group = 8;
   longint first_time = 0;
@@ -923,7 +937,8 @@ function automatic int rm_check_gaps(int c); /*verilator no_inline_task*/
     int m = SLOTS_PER_CONTROLLER * c + j;
     if (!plan_enable[m] || mem_log_length(m) != march_access_count(m)) continue;
     for (int i = 0; i + 1 < march_access_count(m); i++) begin
-      longint stated = march_access_time(m, i + 1) - march_access_time(m, i);
+      longint stated = march_access_time(m, i + 1) - march_access_time(m, i) -
+          march_access_delayed(m, i + 1);
       longint seen = mem_access_cycle(m, i + 1) - mem_access_cycle(m, i);
       bit quiet = plan_group[m] < first_group ||
           (plan_group[m] == first_group && march_access_time(m, i + 1) <= first_time);
@@ -1003,19 +1018,23 @@ task automatic rand_mem_check(input seg_array_t r); /*verilator no_inline_task*/
   end
 
   // fail entries, each memory's in the order of its failing reads
+  // With a limit, which failing reads get entries depends on the order of
+  // their moves across memories, so each memory's entries must be the start
+  // of its model entries, and together exactly as many as the limit allows.
   if (rm_diag == RAND_DIAG_PINS) begin
     fbm_pins_end(1'b1);
-    total = fbm_compare(rm_diag_mask, 1'b1);
-    $display("%0d fail entries on the pins", total);
+    total = fbm_compare(rm_diag_mask, rm_diag_limit == 0);
+    $display("%0d fail entries on the pins, limit %0d", total, rm_diag_limit);
   end else if (rm_diag == RAND_DIAG_MEMORY) begin
-    total = fbm_model_total(rm_diag_mask);
     rand_apb_take();
-    fbm_expect_writer(total, 0, 1'b0, 1'b0, 1'b1, "diagnosis writer");
+    fbm_expect_writer(rm_entries_sent(), 0, 1'b0, 1'b0, 1'b1, "diagnosis writer");
     rand_apb_give();
-    fbm_read_buffer(rm_buffer_base, total);
-    void'(fbm_compare(rm_diag_mask, 1'b1));
-    $display("%0d fail entries in the buffer", total);
+    fbm_read_buffer(rm_buffer_base, rm_entries_sent());
+    total = fbm_compare(rm_diag_mask, rm_diag_limit == 0);
+    $display("%0d fail entries in the buffer, limit %0d", total, rm_diag_limit);
   end
+  if (rm_diag != RAND_DIAG_NONE && total != rm_entries_sent())
+    tb_error($sformatf("%0d fail entries, expected %0d", total, rm_entries_sent()));
 
   if (SCHED_EN) rm_check_scheduler();
   else sm_on = 1'b0;
