@@ -17,6 +17,9 @@ task automatic rand_sys_reset(); /*verilator no_inline_task*/
   ist_tracing = 1'b0;
   sys_reset($urandom_range(4, 1));
   rand_mem_reset(1'b0);
+  // After a one-cycle reset o_mem_ready still shows the value from before it
+  // in the time step of the release edge.
+  @(negedge clk);
   mem_wait_ready();
   rand_apb_give();
   rand_poll_end();
