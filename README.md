@@ -228,7 +228,9 @@ test per group also under Verilator.
 | Scheduler grants, four requests in one cycle, a budget that never binds | granted 11, 12, 13 and 14 cycles after the Update-DR, one to four cycles after their requests, every March C- group in 10N cycles | each grant within five cycles, 10N + 64 | `make test` (`sched_four`) |
 | Scheduler with a budget that binds | the running weight at the ports reaches the budget and never exceeds it, every grant in the C model's cycle and order | never above the budget, arrival order | `make test` (`sched_binding`) |
 | Line and branch coverage of the RTL | 97.3 % of lines (1,085 of 1,115), 98.9 % of branches (819 of 828), all 142 cover points hit, with the exclusions of `dv/coverage/exclusions.txt` | at least 90 % | `make coverage` |
-| Planted bugs | 53 of 61 killed, 8 proved equivalent, none waived | every row killed or proved, at most two waived | `make mutants` |
+| Planted bugs | 58 of 66 killed, 8 proved equivalent, none waived | every row killed or proved, at most two waived | `make mutants` |
+| Register-file wrapper | `rf_directed` and `rf_random` pass in both simulators against a flop reference at three sizes, with the read data taken by a flop at the edge that opens a written word. Copies that return the new word in the write cycle, write a cycle late or update the latches with blocking assignments fail (the last in the second simulator only) | the flop array's cycle behaviour | `make test` (`rf_directed`, `rf_random`) |
+| Whole-block random test | SWEEPRESULT | every seed passes or is listed with its reason | `make rand-sweep` |
 
 The layout of `make pnr` holds 93,958 cells (1.46 mm² of cells, 73.8 % of the
 core of a 1,451 um square die) after the clock tree, port buffers and hold
@@ -306,6 +308,25 @@ proofs read that cycle model from a proof-only file list in place of the
 latch array. All but the node proof are unbounded. Apart from the writer's
 wait, the same properties run in every `make test` as concurrent assertions,
 in the RTL or in the checkers of `dv/checkers`.
+
+A whole-block random test (`rand_block`) draws one scenario from each seed and
+runs every unit at once. A scenario takes the bus mode and geometry, pattern
+sets on some nodes (random field layouts, masks, compare on or off, capture
+windows, late acknowledges and injected errors), logic BIST on the cores that
+no node scans, and March runs on all three controllers with random microcode,
+short pauses, read latency 1 and 2 and faults from single cells to beyond the
+spares. It adds analysis or a fail log, diagnosis to the pins (only where pin
+pair 0 carries no pattern set) or to memory, and the scheduler with random
+weights and budget. The sequencer or the TAP is master, the TAP takes over in
+mid-sequence on some seeds, APB polls throughout and the AXI timing is
+random. Some seeds drop `i_rst_n` or TRST in mid-run and draw a second
+scenario, and some end with Apply, Program and a power-on load. Every result
+is checked against the C models. A data-retention cell is timed by the stated
+rules only on a controller that cannot hold. Elsewhere the March model
+takes the access times that the memory model saw, and those gaps are checked
+against the stated timing. `rand_mem_solo` runs the memory side alone with
+the TAP as master. CI runs the seeds of `dv/tests/rand.list`, and `make
+rand-sweep` runs any number outside CI.
 
 With an ideal clock before repair, every path meets the clock, and `make
 synth` fails if one does not. The worst is 1.523 ns, the hold loop (from
@@ -610,6 +631,52 @@ one word per array. A trial with 8 latches behind each gate came to about
   in coverage, and starts each build's runs as soon as it is done. Each build
   still compiles Verilator's own runtime files, about 14 s of processor time
   a build.
+- **Latch register file checks.** The latch-to-flop proof runs at four words
+  of three bits, not at the engines' 234 x 8, and assumes both arrays start
+  with the same content. It has no delays, so glitches, skew between `clk`
+  and the gated clocks and the latches' timing at the falling edge are left
+  to the layout. The engine with latches is argued from the proof and the
+  engine proof on the cycle model, not proved in one piece. With a copy whose
+  latches update with blocking assignments, `engine_back_to_back` still
+  passed in the second simulator and only `engine_random` failed (on the
+  wrapper's own assertion), so the wrapper's tests carry that case. Both
+  users of the registered-read RAM tie its read enable to 1, so holding the
+  read register with the enable low is never run, and a copy that ignored
+  the enable could not be told from the design.
+- **Elaboration of the gate wrapper.** The elaboration check reads the
+  wrapper's behavioural latch and AND (`-U SYNTHESIS`), because it has no
+  cell library, so the branch that places the gate cell is read by
+  synthesis only.
+- **One-cycle reset.** The specification now allows a reset of one cycle,
+  which release 1.4 neither allowed nor excluded. Design assertions that
+  checked into the next cycle fired after it and now take the sampled reset
+  into their condition, and the logic is unchanged. `fix_reset_one_cycle`
+  and `fix_power_up_one_cycle` reach it in the main simulator. The second
+  simulator does not reproduce the firing even on the old assertions, and
+  the reset group and `gate_reset_x` cannot run a one-cycle reset, because
+  their check window never opens.
+- **Random test limits.** A takeover by the TAP always falls in the WAIT
+  before the sequencer's WAIT_DONE, needs a pattern set, and never comes with
+  a reset. A reset falls only in a seed's first scenario. With the TAP as
+  master, TRST falls after the pattern sets have drained, because TRST clears
+  the pin-bus enable, while the logic BIST and the Marches still run. The
+  stream model predicts no acknowledge still open at END, so a late
+  acknowledge is drawn only with a short window and never at the last
+  capture. After a sequencer run the signatures are read only in the
+  program's recorded scan. No seed starts from an OTP image with records, so
+  analysis never starts from non-zero shadow registers, and the diagnosis
+  writer's overflow, error responses and drops are not drawn. On a
+  controller with several failing memories or with diagnosis, where the
+  specification lets the holds take as long as needed, the access times are
+  checked only as gaps never shorter than stated. The test refuses any scan
+  through the configuration segment of a unit that runs (controller, fault
+  FIFO, collar, logic BIST, fail-bitmap unit, scheduler), which is stricter
+  than the specification, whose rule names only the fault FIFO. The sweep
+  draws every seed's scenario from the simulator's seed, so a change to the
+  test moves the scenarios of all sweep seeds. The CI entries pin theirs with
+  `+RAND_SEED` and pin their master, bus mode, reset, takeover and repair end
+  with plusargs.
+
 
 ## Building and testing
 
@@ -653,6 +720,10 @@ build/one"`, and any option of `dv/run_tests.py` can be passed the same way.
 `make mutants ROWS=M061,M062` runs only the named planted bugs and writes
 their outcomes into the result column of `doc/mutants.rst`, while `make
 mutants` runs every row, as CI does, and leaves the table as it is.
+
+`make rand-sweep SEEDS=1000 FIRST=20000 JOBS=4` runs the whole-block random
+test on 1,000 seeds from 20,000, prints the seeds that hit each feature cross,
+the pass and fail counts and every failing seed, and fails on any failure.
 
 `make synth` reports cells per unit and timing, `make pnr` lays out the whole
 block and prints its figures, `make equiv` proves the routed netlist equal to
