@@ -288,8 +288,8 @@ gate`` can run them on the netlist.
 
 ``make rand-sweep SEEDS=N FIRST=S JOBS=J`` runs ``rand_block`` on the N
 seeds from S (1 unless given), J at a time, on the main simulator unless
-``SWEEP_SIM=verilator`` is given, with the options that every entry of the
-test in ``dv/tests/rand.list`` shares. It prints the seeds hitting each feature
+``SWEEP_SIM=verilator`` is given, with ``+RAND_SEED`` set to the seed and the
+options that every entry of the test in ``dv/tests/rand.list`` shares. It prints the seeds hitting each feature
 cross (below), the seconds a seed, the pass and fail counts and every failing
 seed, marked known when ``dv/tests/known_failures.list`` names it with its
 seed. It fails when a seed fails or a passing seed printed no features.

@@ -38,7 +38,8 @@ ALL_UNITS = {"scan": "on", "lbist": "on", "ctrl0": "on", "ctrl1": "on", "ctrl2":
 def write_list(path, first, seeds, simulator):
     """One entry a seed, with the options that every entry of the test in its list
     shares. Options that fix part of the scenario differ between the entries, so
-    the sweep leaves them to the seed."""
+    the sweep leaves them to the seed. The seed also seeds the draws, so that a
+    failing seed keeps its scenario as a list entry with the same +RAND_SEED."""
     shared = None
     with open(os.path.join(ROOT, "dv", "tests", "rand.list")) as handle:
         for raw in handle:
@@ -50,7 +51,8 @@ def write_list(path, first, seeds, simulator):
         sys.exit(f"rand-sweep: no entry of {TEST} in dv/tests/rand.list")
     with open(path, "w") as handle:
         for seed in range(first, first + seeds):
-            handle.write(" ".join([TEST, str(seed), simulator] + shared) + "\n")
+            handle.write(" ".join([TEST, str(seed), simulator, f"+RAND_SEED={seed}"] + shared)
+                         + "\n")
 
 
 RUN_LINE = re.compile(r"^(\S+)\s+" + TEST + r" seed (\d+) \S+\s+([\d.]+) s")
