@@ -8,6 +8,9 @@ import re
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from run_tests import parse_known  # noqa: E402
+
 TEST = "rand_block"
 
 # FEATURES OF A SCENARIO
@@ -93,21 +96,6 @@ def first_error(log):
     return ""
 
 
-def read_known(path):
-    """Seeds of the test listed in the known-failures list, with their reasons."""
-    known = {}
-    if os.path.exists(path):
-        with open(path) as handle:
-            for raw in handle:
-                text, _, reason = raw.partition("#")
-                words = text.split()
-                if len(words) >= 2 and words[0] == TEST and words[1].isdigit():
-                    known[int(words[1])] = reason.strip()
-                elif words and words[0] == TEST:
-                    known[None] = reason.strip()
-    return known
-
-
 def main():
     parser = argparse.ArgumentParser(description="Sums up a seed sweep of the random test.")
     parser.add_argument("out", help="output folder of the sweep's run")
@@ -180,10 +168,10 @@ def main():
         print(f"{bins - never} of {bins} bins hit ({len(EXCLUDED)} excluded by the draw, marked -)")
         print()
 
-    known = read_known(args.known)
+    known = parse_known(args.known)
     for entry in sorted(failed, key=lambda entry: entry["seed"]):
         seed = entry["seed"]
-        reason = known.get(seed, known.get(None))
+        reason = known.get((TEST, seed), known.get(TEST))
         note = "new" if reason is None else f"known: {reason}"
         print(f"FAILED seed {seed} {entry['result']} ({entry['reason']}), {note}")
         error = first_error(os.path.join(entry["folder"], "test.log"))
