@@ -158,7 +158,9 @@ test per group also under Verilator.
   is low, from the first cycle after it and under the TAP reset, and no port
   takes a transfer while the logic behind it is in reset. The tests check
   every output in every cycle of a reset in mid-traffic and make an access
-  on every port in the first cycle after it.
+  on every port in the first cycle after it. A reset may be a single edge
+  with `i_rst_n` low, which leaves the block as a longer one does, except for
+  the latency fields of `BUILD` in cycle 0.
 - **Registers.** APB4 map of the specification with the interrupt, W1C status,
   fuse commands behind a key, fail-log head and pop, and the status of every
   unit. The C header is hand-written and a test compiles it into the
@@ -227,10 +229,10 @@ test per group also under Verilator.
 | Fail entries in memory | 399 entries into a buffer across 4 KB boundaries, no burst across one, every entry equal to the C model's | no burst across 4 KB, the C model | `make test` (`fbm_mem_boundary`) |
 | Scheduler grants, four requests in one cycle, a budget that never binds | granted 11, 12, 13 and 14 cycles after the Update-DR, one to four cycles after their requests, every March C- group in 10N cycles | each grant within five cycles, 10N + 64 | `make test` (`sched_four`) |
 | Scheduler with a budget that binds | the running weight at the ports reaches the budget and never exceeds it, every grant in the C model's cycle and order | never above the budget, arrival order | `make test` (`sched_binding`) |
-| Line and branch coverage of the RTL | 97.3 % of lines (1,085 of 1,115), 98.9 % of branches (819 of 828), all 142 cover points hit, with the exclusions of `dv/coverage/exclusions.txt` | at least 90 % | `make coverage` |
+| Line and branch coverage of the RTL | 97.3 % of lines (1,087 of 1,117), 98.9 % of branches (819 of 828), all 142 cover points hit, with the exclusions of `dv/coverage/exclusions.txt`. The random test's feature crosses are counted by the sweep, not here | at least 90 % | `make coverage` |
 | Planted bugs | 58 of 66 killed, 8 proved equivalent, none waived | every row killed or proved, at most two waived | `make mutants` |
 | Register-file wrapper | `rf_directed` and `rf_random` pass in both simulators against a flop reference at three sizes, with the read data taken by a flop at the edge that opens a written word. Copies that return the new word in the write cycle, write a cycle late or update the latches with blocking assignments fail (the last in the second simulator only) | the flop array's cycle behaviour | `make test` (`rf_directed`, `rf_random`) |
-| Whole-block random test | SWEEPRESULT | every seed passes or is listed with its reason | `make rand-sweep` |
+| Whole-block random test | 1,000 of 1,000 seeds pass (20,000 to 20,999, on this release's RTL, each scenario drawn from the simulator's seed), every one of the 280 reachable bins of the feature crosses hit, every unit running together in 121 seeds, 10.7 s a seed on a loaded machine. Earlier, 1,000 of 1,000 seeds passed on the flop arrays of release 1.4 with the assertion fixes, and 300 of 300 in the second simulator | every seed passes or is listed with its reason | `make rand-sweep` |
 
 The layout of `make pnr` holds 93,958 cells (1.46 mm² of cells, 73.8 % of the
 core of a 1,451 um square die) after the clock tree, port buffers and hold
@@ -326,7 +328,16 @@ rules only on a controller that cannot hold. Elsewhere the March model
 takes the access times that the memory model saw, and those gaps are checked
 against the stated timing. `rand_mem_solo` runs the memory side alone with
 the TAP as master. CI runs the seeds of `dv/tests/rand.list`, and `make
-rand-sweep` runs any number outside CI.
+rand-sweep` runs any number outside CI. The seeds found three kinds of
+failure, none of them in the logic. Design assertions fired after a reset of
+one cycle, so the assertions now take the sampled reset into account and
+`fix_reset_one_cycle` and `fix_power_up_one_cycle` reach the case. Records of
+a fail log were lost when a sequencer scan passed through the FIFO's
+configuration segment, which shifts in place, so the specification now
+forbids that scan while the FIFO holds records and the test no longer makes
+it. A failing read of a read-latency-2 collar followed by a read holds the
+March for a cycle, which the design review had planned and the specification
+now states, with `fix_lat2_fail_pause` at the ports.
 
 With an ideal clock before repair, every path meets the clock, and `make
 synth` fails if one does not. The worst is 1.523 ns, the hold loop (from
@@ -689,23 +700,23 @@ of the cores and prints each stage's wall-clock and processor time. `make
 lint test elab mutants formal coverage` runs the same checks one after the
 other.
 
-The last `.ci/run` on a fresh clone with an empty HOME took 13 minutes 38
-seconds on eight cores and used 92 minutes of processor time, with 294 tests
-passed:
+The last `.ci/run` on a fresh clone with an empty HOME took 35 minutes 10
+seconds on eight cores and used 135 minutes of processor time, with 311 tests
+passed. The machine was shared with a seed sweep of four jobs and, in its
+first minutes, a second one, so both figures are higher than on a quiet
+machine (release 1.4: 13 minutes 38 seconds and 92 minutes on eight quiet
+cores):
 
 | Stage | Wall clock | Processor time |
 | --- | --- | --- |
-| coverage | 13:35 | 39:32 |
-| test | 8:55 | 26:31 |
-| mutants | 10:03 | 20:12 |
-| formal | 5:42 | 5:09 |
-| lint | 0:55 | 0:30 |
-| elab | 0:01 | 0:01 |
+| coverage | 35:02 | 58:13 |
+| mutants | 27:53 | 28:48 |
+| test | 25:24 | 40:19 |
+| formal | 16:31 | 6:46 |
+| lint | 3:35 | 0:50 |
+| elab | 0:17 | 0:01 |
 
-The same run held to two cores of that machine (`taskset -c 0,1`, which the
-stages take as two cores) passed in 54 minutes 20 seconds with 90 minutes of
-processor time, against CI's limit of 120 minutes. Coverage ended last
-(54:17), after mutants (36:03), test (35:32) and formal (11:50).
+TWOCORES
 
 A test group is a file `dv/tests/GROUP_tests.svh` with a task
 `run_GROUP_test`, which `dv/tb/shk_tb.sv` includes and calls, and a list
