@@ -716,7 +716,9 @@ cores):
 | lint | 3:35 | 0:50 |
 | elab | 0:17 | 0:01 |
 
-TWOCORES
+This release's run held to two cores (`taskset -c 0,1`) had not finished when
+these figures were written. Release 1.4's took 54 minutes 20 seconds with 90
+minutes of processor time, against CI's limit of 120 minutes.
 
 A test group is a file `dv/tests/GROUP_tests.svh` with a task
 `run_GROUP_test`, which `dv/tb/shk_tb.sv` includes and calls, and a list
