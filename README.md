@@ -96,11 +96,11 @@ test per group also under Verilator.
   repeated. The arbitrated failing read is registered before the fail encoder.
 - **Redundancy analysis.** One engine per controller takes a record per cycle,
   back-to-back records of one memory included, and keeps six candidate
-  repairs per memory in a latch register file read in the update stage. It starts
-  from the collars' shadow values, held by the chain lock, forces rows and
-  I/Os as the specification's rules say, repairs a fault in a replaced line
-  with the other kind of spare, and reports status, changed flag and solution
-  per memory. With `log_only` set, or `BIRA_EN = 0`, the FIFO is a fail log.
+  repairs per memory in a latch register file read in the update stage. It
+  starts from the collars' shadow values, held by the chain lock, forces rows
+  and I/Os as the specification's rules say, repairs a fault in a replaced
+  line with the other kind of spare, and reports status, changed flag and
+  solution per memory. With `log_only` set, or `BIRA_EN = 0`, the FIFO is a fail log.
 - **Fuse manager.** Power-on load of the 1,024-bit OTP (records with CRC-8,
   skip records, newest record per memory, stop at a bad record with the good
   ones kept), with every memory held until it ends. Apply puts the analysis
