@@ -716,9 +716,13 @@ cores):
 | lint | 3:35 | 0:50 |
 | elab | 0:17 | 0:01 |
 
-This release's run held to two cores (`taskset -c 0,1`) had not finished when
-these figures were written. Release 1.4's took 54 minutes 20 seconds with 90
-minutes of processor time, against CI's limit of 120 minutes.
+The same run held to two cores of that machine (`taskset -c 0,1`, which the
+stages take as two cores), on a fresh clone of a commit that differs only in
+the README, passed in 71 minutes 42 seconds with 123 minutes of processor
+time, against CI's limit of 120 minutes (release 1.4: 54 minutes 20 seconds).
+Coverage ended last (71:39), after test (50:59), mutants (46:15) and formal
+(14:51). Another layout and the first part of the seed sweep shared the
+machine in its first minutes.
 
 A test group is a file `dv/tests/GROUP_tests.svh` with a task
 `run_GROUP_test`, which `dv/tb/shk_tb.sv` includes and calls, and a list
