@@ -721,8 +721,8 @@ stages take as two cores), on a fresh clone of a commit that differs only in
 the README, passed in 71 minutes 42 seconds with 123 minutes of processor
 time, against CI's limit of 120 minutes (release 1.4: 54 minutes 20 seconds).
 Coverage ended last (71:39), after test (50:59), mutants (46:15) and formal
-(14:51). Another layout and the first part of the seed sweep shared the
-machine in its first minutes.
+(14:51). The seed sweep ran on the other six cores in its first nine
+minutes.
 
 A test group is a file `dv/tests/GROUP_tests.svh` with a task
 `run_GROUP_test`, which `dv/tb/shk_tb.sv` includes and calls, and a list
