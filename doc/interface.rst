@@ -924,7 +924,7 @@ TDI end of every scan, and one written for release 1.0 eight bits.
      - bus segment configuration
      - 33
 
-For example, with only slot 1 open the path is 129 bits: position 0 is the
+For example, with only slot 1 open the path is 134 bits: position 0 is the
 global SIB, position 1 is slot 1's SIB, positions 2 to 47 are node 0's
 configuration (bit 0 at position 2), and positions 48 to 133 are the SIBs of
 slots 2 to 87.
@@ -1518,9 +1518,9 @@ the mask slice. Fields may cross word boundaries and end in the last word of a
 slice. A field must lie inside the slice (``O + 2C <= 16 W`` and
 ``M + C <= 16 Wm``). Bits outside every node's field are padding.
 
-A set mask bit excludes its channel from compare until the next mask slice.
-The mask is cleared by a configuration write, and otherwise holds across
-patterns and pattern sets.
+A set mask bit excludes its channel from compare until the first shift of
+the pattern that the next mask slice begins. The mask is cleared by a
+configuration write, and otherwise holds across patterns and pattern sets.
 
 Shifting
 ~~~~~~~~
@@ -2112,7 +2112,8 @@ Power-on load
 ~~~~~~~~~~~~~
 
 The load starts when ``i_rst_n`` rises and ends within 2,000 cycles for a full
-fuse. It reads every OTP word and parses the records from bit 0:
+fuse. It reads every OTP word at least once, and may read a word again. It
+parses the records from bit 0:
 
 - A zero start bit ends the list.
 - A skip record is passed over.
@@ -3455,11 +3456,11 @@ gives this map to software.
    * - ``0x00C``
      - ``IST_PROG_ADDR``
      - RW
-     - 31:2 program address, 1:0 read 0
+     - 31:2 program address, 1:0 read 0, 0 after reset
    * - ``0x010``
      - ``IST_RESULT_ADDR``
      - RW
-     - 31:2 result address, 1:0 read 0
+     - 31:2 result address, 1:0 read 0, 0 after reset
    * - ``0x014``
      - ``IRQ_STATUS``
      - W1C
