@@ -402,6 +402,63 @@ to the system directly outside the block, and to the collar through
      - 2 x 6
      - I/O replaced by spare I/O 0 and 1.
 
+The memory ports are timed for the SG13G2 single-port SRAM macros that the
+default table needs, with each macro's clock taken at the block's clock edge
+with at most 0.2 ns of transition. A 16K x 64 memory is built from four
+8192 x 32 macros two deep, a 4K x 64 memory from two 2048 x 64 macros two
+deep, and a 1K x 32 memory from one 1024 x 32 macro. Each memory must meet
+the figures below at the block's pins, at the slow corner (1.08 V, 125 C) and
+the fast corner (1.32 V). The read data times are the macros' access
+times (9.50, 9.13 and 7.39 ns at the slow corner, at least 2.63 ns at the fast
+one) with 0.5 ns added for the bank multiplexer where two macros share the
+read data, and 0.2 ns for wires elsewhere.
+
+.. list-table:: Read data
+   :header-rows: 1
+
+   * - Memories
+     - Valid after the clock edge, at most
+     - Held after the clock edge, at least
+   * - 0 to 7
+     - 10.0 ns
+     - 2.6 ns
+   * - 8 to 15
+     - 9.7 ns
+     - 2.6 ns
+   * - 16 to 23
+     - 7.6 ns
+     - 2.6 ns
+
+The block drives its outputs so that each memory gets the setup and hold
+below. The setup of the enables and the address is the macros' enable setup
+(0.97 ns) with 0.3 ns added for the bank decode. The hold times are the
+macros' largest over both corners, and the repair ports are held as long as
+the address.
+
+.. list-table:: Memory inputs
+   :header-rows: 1
+
+   * - Outputs
+     - Setup before the next edge
+     - Hold after the edge
+   * - ``o_mem_ce``, ``o_mem_we``
+     - 1.3 ns
+     - 0.55 ns
+   * - ``o_mem_addr``, ``o_mem_row_en``, ``o_mem_row``, ``o_mem_io_en``,
+       ``o_mem_io``
+     - 1.3 ns
+     - 1.02 ns
+   * - ``o_mem_wdata``
+     - 0.1 ns
+     - 1.11 ns
+
+No path runs from ``i_mem_rdata`` to ``o_mem_ce`` or ``o_mem_we`` in a collar
+with ``latency2`` clear, because such a collar decides its pauses from
+registers (Memory test, Fault records). A collar built for read latency 2
+decides a pause from the compare in the same cycle, so a memory with read
+latency 2 must show its data within 6.0 ns of the clock edge of cycle
+``t + 2``, as a macro with a registered output does.
+
 OTP
 ~~~
 
@@ -1965,19 +2022,33 @@ record (its row is the row of the address, also when a spare row serves it), and
 Each controller moves at most one record per cycle into its FIFO, taking the
 collars in round-robin order. The records of one memory reach the FIFO in the
 order of its failing reads, and none is lost or duplicated. The order between
-memories is free. While the FIFO is full, the controller pauses, and the pause
-costs cycles but never changes the sequence of accesses.
+memories is free. A record that cannot move, because the FIFO is full or
+another collar's record goes first, pauses the controller as below, and a
+pause costs cycles but never changes the sequence of accesses.
 
-A collar with ``latency2`` set keeps the record of one failing read itself,
-so it also pauses its controller when one of its reads fails while its next
-read is already in the macro. With the failing read in cycle ``t`` and the
-collar's next read in cycle ``t + 1``, no operation issues in cycle ``t + 2``,
-the cycle in which the failing read is compared, and the operation due then
-issues in cycle ``t + 3`` at the earliest. A failing read followed by a write
-or by a cycle without access costs no cycle, and so does a failing read of a
-collar with ``latency2`` clear. While a record waits behind a full FIFO or
-another collar's record, its collar pauses the controller as needed, with
-either latency.
+Every collar keeps the record of one failing read in a register, from which
+the controller takes it. A read in cycle ``t`` is compared in cycle ``t + L``
+at read latency ``L``, its record loads at the end of that cycle, and it can
+be taken from the next cycle on.
+
+With ``latency2`` clear, the controller pauses (no operation issues) in every
+cycle in which a collar's record register is full and not taken while a read
+of that collar is at compare. A read is at compare in the cycle after it, and
+again in each cycle after a pause in which it was at compare, because the
+macro keeps its data through the pause. The pause follows from the waiting
+record alone, so a read that passes pauses behind a waiting record as a
+failing one does. A failing read whose record is taken in the cycle after its
+compare costs no cycle, and so does one that no read of its collar follows in
+the next cycle while its record waits.
+
+A collar with ``latency2`` set also pauses its controller when one of its
+reads fails while its next read is already in the macro. With the failing read
+in cycle ``t`` and the collar's next read in cycle ``t + 1``, no operation
+issues in cycle ``t + 2``, the cycle in which the failing read is compared,
+and the operation due then issues in cycle ``t + 3`` at the earliest. A
+failing read followed by a write or by a cycle without access costs no cycle.
+While a record waits behind a full FIFO or another collar's record, such a
+collar pauses the controller as needed.
 
 Fault FIFO and fail log
 ~~~~~~~~~~~~~~~~~~~~~~~
