@@ -279,15 +279,23 @@ module shk_col
       compare_stuck |-> !inside_r);
     a_record_stable : assert property (@(posedge clk) disable iff (!i_rst_n)
       i_rst_n && record_valid_r && !i_rec_take |=> record_valid_r && $stable(record_r));
-  end else begin : g_no_record_register
-    // The macro output holds the failing word while hold blocks the next access.
-    assign compare_stuck = compare_fail & ~i_rec_take;
+  end else begin : g_record_register_latency1
+    // The record waits here for the take, so hold comes from registers and never from the read
+    // data. A read at compare while the register stays full is kept on the macro output.
+    logic record_valid_r;
+    fail_read_t record_r;
+    logic record_load;
+
+    assign compare_stuck = compare_valid_r & record_valid_r & ~i_rec_take;
+    assign record_load = compare_fail & ~compare_stuck;
 
     always_ff @(posedge clk) begin
       if (!i_rst_n) begin
         compare_valid_r <= 1'b0;
+        record_valid_r <= 1'b0;
       end else begin
         compare_valid_r <= compare_stuck | issue_read;
+        record_valid_r <= record_load | (record_valid_r & ~i_rec_take);
       end
     end
 
@@ -295,16 +303,21 @@ module shk_col
       if (issue_read) begin
         compare_info_r <= issue_info;
       end
+      if (record_load) begin
+        record_r.row <= ROW_W'(compare_info_r.row);
+        record_r.bits <= MEM_DATA_W'(mismatch);
+      end
     end
 
-    assign o_rec_valid = compare_fail;
-    assign o_rec.row = ROW_W'(compare_info_r.row);
-    assign o_rec.bits = MEM_DATA_W'(mismatch);
+    assign o_rec_valid = record_valid_r;
+    assign o_rec = record_r;
     assign o_hold = compare_stuck;
 
     // ASSERTIONS
     a_record_stable : assert property (@(posedge clk) disable iff (!i_rst_n)
-      i_rst_n && o_rec_valid && !i_rec_take |=> o_rec_valid && $stable(o_rec));
+      i_rst_n && record_valid_r && !i_rec_take |=> record_valid_r && $stable(record_r));
+    a_stuck_keeps_macro : assert property (@(posedge clk) disable iff (!i_rst_n)
+      compare_stuck |-> !issue_read);
   end
 
   // FAIL FLAG

@@ -18,7 +18,7 @@ module shk_mbc_tag
   localparam int unsigned FIRST = CTRL * MEMS_PER_CTRL;
 
   // The inside tag belongs to the last read issued, which a latency-1 compare sees, also while a
-  // hold repeats it. The compare tag belongs to the read that a latency-2 compare sees.
+  // hold keeps it. The compare tag belongs to the read that a latency-2 compare sees.
   fbm_tag_t inside_tag_r;
   // verilator lint_off UNUSEDSIGNAL
   fbm_tag_t compare_tag_r;  // read only for collars built for latency 2
@@ -43,25 +43,28 @@ module shk_mbc_tag
   end
 
   // RECORD REGISTERS
-  // A collar built for latency 2 keeps its record in a register, so its tag is copied in every
-  // cycle in which that register may load and holds while it waits for the take.
+  // Every collar keeps its record in a register, so its tag is copied in every cycle in which
+  // that register may load and holds while it waits for the take.
   for (genvar j = 0; j < MEMS_PER_CTRL; j++) begin : g_tag
-    if (int'(MEM_TABLE[FIRST+j].max_read_latency) >= 2) begin : g_record_tag
-      fbm_tag_t record_tag_r;
+    fbm_tag_t compare_tag;
+    fbm_tag_t record_tag_r;
 
-      always_ff @(posedge clk) begin
-        if (!i_rec_valid[j] || i_rec_take[j]) begin
-          record_tag_r <= i_col_latency2[j] ? compare_tag_r : inside_tag_r;
-        end
-      end
-
-      assign o_rec_tag[j] = record_tag_r;
-    end else begin : g_compare_tag
+    if (int'(MEM_TABLE[FIRST+j].max_read_latency) >= 2) begin : g_latency2
+      assign compare_tag = i_col_latency2[j] ? compare_tag_r : inside_tag_r;
+    end else begin : g_latency1
       logic unused_latency2;
 
-      assign unused_latency2 = ^{i_col_latency2[j], i_rec_valid[j], i_rec_take[j]};
-      assign o_rec_tag[j] = inside_tag_r;
+      assign unused_latency2 = i_col_latency2[j];
+      assign compare_tag = inside_tag_r;
     end
+
+    always_ff @(posedge clk) begin
+      if (!i_rec_valid[j] || i_rec_take[j]) begin
+        record_tag_r <= compare_tag;
+      end
+    end
+
+    assign o_rec_tag[j] = record_tag_r;
   end
 
   // ASSERTIONS
