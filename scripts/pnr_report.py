@@ -9,7 +9,7 @@ DESIGN = "shk_top"
 VARIANT = "base"
 CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold")
-PATH_KINDS = ("worst", "gate", "loop", "reset", "write", "update")
+PATH_KINDS = ("worst", "gate", "loop", "read", "enable", "reset", "write", "update")
 HOLD_CLASSES = ("memory", "chain", "gated", "latch", "enable", "ungated", "other", "untimed")
 PORT_CLASSES = ("memory", "other")
 GATE_CELL = "sg13g2_lgcp_1"
@@ -107,6 +107,8 @@ def expected_paths():
             yield "worst", corner, check
             yield "gate", corner, check
             yield "loop", corner, check
+            yield "read", corner, check
+            yield "enable", corner, check
             yield "reset", corner, check
             yield "write", corner, check
             yield "update", corner, check
@@ -319,10 +321,13 @@ def main():
     for corner in CORNERS:
         for check in CHECKS:
             lines.append(path_line(f"{corner} {check}", paths[("gate", corner, check)]))
-    lines.append("hold loop (i_mem_rdata to o_mem_ce)")
-    for corner in CORNERS:
-        for check in CHECKS:
-            lines.append(path_line(f"{corner} {check}", paths[("loop", corner, check)]))
+    for kind, name in (("read", "read data (from i_mem_rdata)"),
+                       ("enable", "memory enables (to o_mem_ce and o_mem_we)"),
+                       ("loop", "read data to enables (none expected)")):
+        lines.append(name)
+        for corner in CORNERS:
+            for check in CHECKS:
+                lines.append(path_line(f"{corner} {check}", paths[(kind, corner, check)]))
     lines.append("reset (i_rst_n to the registers)")
     for corner in CORNERS:
         for check in CHECKS:
@@ -368,6 +373,14 @@ def main():
                 failures.append(f"no clock gate enable is timed for {check} at the {corner} corner")
             elif path is not None and path["slack"] < 0:
                 failures.append(f"clock gate enable {check} slack is negative at the {corner} corner")
+    for corner in CORNERS:
+        for check in CHECKS:
+            if paths[("loop", corner, check)] is not None:
+                failures.append(f"a {check} path runs from the read data to the enables at the"
+                                f" {corner} corner")
+            for kind in ("read", "enable"):
+                if paths[(kind, corner, check)] is None:
+                    failures.append(f"no {kind} {check} path is timed at the {corner} corner")
     if figures["setup_checks"]:
         failures.append(f"the timer's constraint checks give {figures['setup_checks']} warnings,"
                         " such as unconstrained end points")

@@ -257,13 +257,20 @@ foreach corner {slow fast} {
   }
 }
 
-# The hold loop runs from the macro read data through compare, grant and hold
-# to the macro enables within one cycle.
+# Hold comes from registers, so no path may run from the macro read data to the
+# macro enables. The read data ends at the collars' record registers, and the
+# enables start at registers.
 foreach corner {slow fast} {
   foreach {check delay} $checks {
     report_path $report loop $corner $check \
-      [find_timing_paths -from [get_ports i_mem_rdata*] -to [get_ports o_mem_ce*] \
+      [find_timing_paths -from [get_ports i_mem_rdata*] -to [get_ports {o_mem_ce* o_mem_we*}] \
         -path_delay $delay -corner $corner -sort_by_slack]
+    report_path $report read $corner $check \
+      [find_timing_paths -from [get_ports i_mem_rdata*] -path_delay $delay -corner $corner \
+        -sort_by_slack]
+    report_path $report enable $corner $check \
+      [find_timing_paths -to [get_ports {o_mem_ce* o_mem_we*}] -path_delay $delay \
+        -corner $corner -sort_by_slack]
   }
 }
 

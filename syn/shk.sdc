@@ -39,17 +39,40 @@ if {$reset_timed} {
 }
 
 # MEMORY MACROS
-# Read data arrives after the access time of the PDK's SRAM macros (7.3 ns at
-# the slow corner and 2.7 ns at the fast one for 1024 x 64). The macro pins
-# have a negative setup time and a hold time of up to 0.85 ns. The hold path
-# runs combinationally from i_mem_rdata to the memory enables, so these
-# numbers set its budget. o_mem_ready goes to the system and keeps the system
-# timing above.
-set macro_outputs [get_ports {o_mem_ce* o_mem_we* o_mem_addr* o_mem_wdata* o_mem_row* o_mem_io*}]
-set_input_delay -clock clk -max 7.3 [get_ports {i_mem_rdata*}]
-set_input_delay -clock clk -min 2.7 [get_ports {i_mem_rdata*}]
-set_output_delay -clock clk -max 0.0 $macro_outputs
-set_output_delay -clock clk -min -0.85 $macro_outputs
+# The delays describe the SG13G2 single-port SRAM macros that the default table
+# is built from, at a clock transition of at most 0.2 ns at the macro. A
+# 16K x 64 memory is four 8192 x 32 macros, two deep, a 4K x 64 memory two
+# 2048 x 64 macros, two deep, and a 1K x 32 memory one 1024 x 32 macro. Read
+# data arrives after the slow corner's access time (9.50, 9.13 and 7.39 ns),
+# plus 0.5 ns for the bank multiplexer and its wires where two macros share the
+# read data and 0.2 ns for the wires elsewhere, and no earlier than the fast
+# corner's 2.63 ns. The enables and address need the enable pins' setup
+# (0.97 ns) plus 0.3 ns for the bank decode, the write data its own setup
+# (0.10 ns). One SDC serves both corners, so each class of pins takes its
+# larger hold time (slow corner): address 1.02 ns, write data 1.11 ns, enables
+# 0.55 ns. The repair ports steer the address decode and are timed like the
+# address. o_mem_ready goes to the system and keeps the system timing above.
+proc memory_bits {name width first count} {
+  set names {}
+  for {set bit [expr {$first * $width}]} {$bit < ($first + $count) * $width} {incr bit} {
+    lappend names "$name\[$bit\]"
+  }
+  return [get_ports $names]
+}
+set_input_delay -clock clk -max 10.0 [memory_bits i_mem_rdata 64 0 8]
+set_input_delay -clock clk -max 9.7 [memory_bits i_mem_rdata 64 8 8]
+set_input_delay -clock clk -max 7.6 [memory_bits i_mem_rdata 64 16 8]
+set_input_delay -clock clk -min 2.6 [get_ports {i_mem_rdata*}]
+
+set memory_control [get_ports {o_mem_ce* o_mem_we*}]
+set memory_address [get_ports {o_mem_addr* o_mem_row* o_mem_io*}]
+set memory_data [get_ports {o_mem_wdata*}]
+set_output_delay -clock clk -max 1.3 $memory_control
+set_output_delay -clock clk -min -0.55 $memory_control
+set_output_delay -clock clk -max 1.3 $memory_address
+set_output_delay -clock clk -min -1.02 $memory_address
+set_output_delay -clock clk -max 0.1 $memory_data
+set_output_delay -clock clk -min -1.11 $memory_data
 
 # TAP PINS
 # TCK, TMS, TDI and TRST are asynchronous to clk and enter through two-flop
