@@ -36,7 +36,7 @@ kept_units "$list"
 # SYNTHESIS
 # The reports of an earlier run must not stand in for those of this one.
 mkdir -p "$out"
-rm -f "$out"/{results,cells,estimate,worst_path,latch_path,latch_loop,reset_path,hold_loop,tap_path,report}.txt "$out/$top.v"
+rm -f "$out"/{results,cells,estimate,worst_path,latch_path,latch_loop,reset_path,hold_loop,read_path,enable_path,tap_path,report}.txt "$out/$top.v"
 log=$out/synth.log
 if ! gatesyn "$tools/synth.tcl" "$out" "$top" "$list" "$lib" "$lef" "$sdc" "$threads" \
   "${keep[@]}" >"$log" 2>&1; then
@@ -450,7 +450,11 @@ latch_in = checked("latch_path.txt")
 gated_latches = top in gating and gating_total(top)["gated_latches"] > 0
 latch_out = checked("latch_loop.txt") if gated_latches else None
 borrowed = re.search(r"^\s+(-?\d+\.\d+)\s+\S+\s+latency and borrowed time$", read("latch_loop.txt"), re.M)
-hold = checked("hold_loop.txt")
+read_path = checked("read_path.txt")
+enable_path = checked("enable_path.txt")
+hold_text = read("hold_loop.txt")
+if hold_text.strip() != "no path is found":
+    problems.append("hold_loop.txt: a path runs from the read data to the enables, or the report is unreadable")
 tap = checked("tap_path.txt")
 reset = checked("reset_path.txt")
 if worst and worst[0].startswith("i_rst_n"):
@@ -458,26 +462,32 @@ if worst and worst[0].startswith("i_rst_n"):
 if reset and not reset[0].startswith("i_rst_n"):
     problems.append("reset_path.txt does not start at the reset")
     reset = None
-if hold and not (hold[0].startswith("i_mem_rdata") and hold[1].startswith("o_mem_ce")):
-    problems.append("hold_loop.txt does not run from the read data to the enables")
-    hold = None
-hold_estimated = [path for path in estimated
-                  if path[0].startswith("i_mem_rdata") and path[1].startswith("o_mem_ce")]
+if read_path and not read_path[0].startswith("i_mem_rdata"):
+    problems.append("read_path.txt does not start at the read data")
+    read_path = None
+if enable_path and not re.match(r"o_mem_(ce|we)", enable_path[1]):
+    problems.append("enable_path.txt does not end at an enable")
+    enable_path = None
+read_estimated = [path for path in estimated if path[0].startswith("i_mem_rdata")]
 
 lines += ["", "Slow corner, layout estimate (as the clock summary above)"]
 if estimated:
     start, end, slack = min(estimated, key=lambda path: float(path[2]))
     lines.append(f"  latest path   {float(slack):7.3f} ns  {margin(float(slack))}, {start} to {end}")
-if hold_estimated:
-    start, end, slack = min(hold_estimated, key=lambda path: float(path[2]))
-    lines.append(f"  hold loop     {float(slack):7.3f} ns  {margin(float(slack))}, {start} to {end}")
+if read_estimated:
+    start, end, slack = min(read_estimated, key=lambda path: float(path[2]))
+    lines.append(f"  read data     {float(slack):7.3f} ns  {margin(float(slack))}, {start} to {end}")
 else:
-    lines.append("  hold loop     not among the latest paths from ports to ports")
+    lines.append("  read data     not among the latest paths of the estimate")
 lines += ["Slow corner, netlist timed with an ideal clock and wires by fan-out, before repair"]
 if worst:
     lines.append(f"  worst path    {worst[2]:7.3f} ns  {margin(worst[2])}, {worst[0]} to {worst[1]}")
-if hold:
-    lines.append(f"  hold loop     {hold[2]:7.3f} ns  {margin(hold[2])}, {hold[0]} to {hold[1]}")
+if read_path:
+    lines.append(f"  read data     {read_path[2]:7.3f} ns  {margin(read_path[2])}, {read_path[0]} to {read_path[1]}")
+if enable_path:
+    lines.append(f"  enables       {enable_path[2]:7.3f} ns  {margin(enable_path[2])}, {enable_path[0]} to {enable_path[1]}")
+if not hold_text.strip() or hold_text.strip() == "no path is found":
+    lines.append("  read data to enables: no path")
 if tap:
     lines.append(f"  through TAP   {tap[2]:7.3f} ns  {margin(tap[2])}, {tap[0]} to {tap[1]}")
 if latch_in:
@@ -502,7 +512,7 @@ if over_limit:
 # Every path but the reset's must meet the clock before repair, so that the layout's
 # upsizing is not what holds the structure together. The margin build at 90 % of the
 # period checks its clock summary only (SYNTH_LATE_CHECK=0).
-late = any(path is not None and path[2] < 0 for path in (worst, latch_in, latch_out))
+late = any(path is not None and path[2] < 0 for path in (worst, latch_in, latch_out, read_path, enable_path))
 late = late and os.environ.get("SYNTH_LATE_CHECK", "1") != "0"
 if late:
     print("synth: a path misses the clock before repair")

@@ -70,10 +70,12 @@ report_checks -from [all_registers -level_sensitive] -to [all_registers -edge_tr
   -digits 3 > $out/latch_loop.txt
 report_checks -from $reset_port -digits 3 > $out/reset_path.txt
 
-# The hold loop runs from the macro read data through compare, grant and hold to the macro
-# enables, all within one cycle.
-report_checks -from [get_ports i_mem_rdata*] -to [get_ports o_mem_ce*] -digits 3 \
+# Hold comes from registers, so no path may run from the macro read data to the macro
+# enables. The read data ends at the collars' record registers.
+report_checks -from [get_ports i_mem_rdata*] -to [get_ports {o_mem_ce* o_mem_we*}] -digits 3 \
   > $out/hold_loop.txt
+report_checks -from [get_ports i_mem_rdata*] -digits 3 > $out/read_path.txt
+report_checks -to [get_ports {o_mem_ce* o_mem_we*}] -digits 3 > $out/enable_path.txt
 
 # The worst path through the TAP, whose lock gating sits between the pins and the
 # setup network's master select.
