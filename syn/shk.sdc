@@ -50,8 +50,7 @@ if {$reset_timed} {
 # (0.97 ns) plus 0.3 ns for the bank decode, the write data its own setup
 # (0.10 ns). One SDC serves both corners, so each class of pins takes its
 # larger hold time (slow corner): address 1.02 ns, write data 1.11 ns, enables
-# 0.55 ns. The repair ports steer the address decode and are timed like the
-# address. o_mem_ready goes to the system and keeps the system timing above.
+# 0.55 ns. o_mem_ready goes to the system and keeps the system timing above.
 proc memory_bits {name width first count} {
   set names {}
   for {set bit [expr {$first * $width}]} {$bit < ($first + $count) * $width} {incr bit} {
@@ -65,14 +64,21 @@ set_input_delay -clock clk -max 7.6 [memory_bits i_mem_rdata 64 16 8]
 set_input_delay -clock clk -min 2.6 [get_ports {i_mem_rdata*}]
 
 set memory_control [get_ports {o_mem_ce* o_mem_we*}]
-set memory_address [get_ports {o_mem_addr* o_mem_row* o_mem_io*}]
+set memory_address [get_ports {o_mem_addr*}]
 set memory_data [get_ports {o_mem_wdata*}]
+set memory_repair [get_ports {o_mem_row* o_mem_io*}]
 set_output_delay -clock clk -max 1.3 $memory_control
 set_output_delay -clock clk -min -0.55 $memory_control
-set_output_delay -clock clk -max 1.3 $memory_address
-set_output_delay -clock clk -min -1.02 $memory_address
+set_output_delay -clock clk -max 1.3 [concat $memory_address $memory_repair]
+set_output_delay -clock clk -min -1.02 [concat $memory_address $memory_repair]
 set_output_delay -clock clk -max 0.1 $memory_data
 set_output_delay -clock clk -min -1.11 $memory_data
+
+# The repair ports steer the address decode like the address, but they change
+# only when the chain shifts, and the chain shifts only in cycles in which the
+# memory takes no access (its ready is low and it is not under test). No access
+# edge ever meets a change, so their hold is not timed. Their setup is.
+set_false_path -hold -to $memory_repair
 
 # TAP PINS
 # TCK, TMS, TDI and TRST are asynchronous to clk and enter through two-flop
