@@ -432,8 +432,8 @@ read data, and 0.2 ns for wires elsewhere.
 The block drives its outputs so that each memory gets the setup and hold
 below. The setup of the enables and the address is the macros' enable setup
 (0.97 ns) with 0.3 ns added for the bank decode. The hold times are the
-macros' largest over both corners, and the repair ports are held as long as
-the address.
+macros' largest over both corners. The repair ports change only in cycles in
+which their memory takes no access, so they need no hold.
 
 .. list-table:: Memory inputs
    :header-rows: 1
@@ -444,10 +444,12 @@ the address.
    * - ``o_mem_ce``, ``o_mem_we``
      - 1.3 ns
      - 0.55 ns
-   * - ``o_mem_addr``, ``o_mem_row_en``, ``o_mem_row``, ``o_mem_io_en``,
-       ``o_mem_io``
+   * - ``o_mem_addr``
      - 1.3 ns
      - 1.02 ns
+   * - ``o_mem_row_en``, ``o_mem_row``, ``o_mem_io_en``, ``o_mem_io``
+     - 1.3 ns
+     - none
    * - ``o_mem_wdata``
      - 0.1 ns
      - 1.11 ns
