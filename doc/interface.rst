@@ -433,7 +433,9 @@ The block drives its outputs so that each memory gets the setup and hold
 below. The setup of the enables and the address is the macros' enable setup
 (0.97 ns) with 0.3 ns added for the bank decode. The hold times are the
 macros' largest over both corners. The repair ports change only in cycles in
-which their memory takes no access, so they need no hold.
+which their memory takes no access, and at the edge that starts a reset, which
+clears them. They are given no hold, so a system access at that edge may see
+either repair.
 
 .. list-table:: Memory inputs
    :header-rows: 1

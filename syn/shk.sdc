@@ -76,8 +76,10 @@ set_output_delay -clock clk -min -1.11 $memory_data
 
 # The repair ports steer the address decode like the address, but they change
 # only when the chain shifts, and the chain shifts only in cycles in which the
-# memory takes no access (its ready is low and it is not under test). No access
-# edge ever meets a change, so their hold is not timed. Their setup is.
+# memory takes no access (its ready is low and it is not under test), or at the
+# edge that starts a reset, which clears them. Their hold is therefore not
+# timed, and the specification says that an access at the reset edge may see
+# either repair. Their setup is timed.
 set_false_path -hold -to $memory_repair
 
 # TAP PINS
