@@ -302,7 +302,7 @@ module shk_node
     end else begin
       start_seen_r <= start_taken;
       end_seen_r <= end_taken;
-      if (framing_r || end_seen_r || request_rise) begin
+      if (framing_r || end_seen_r || armed_r) begin
         scan_en_r <= 1'b0;
       end else if (start_seen_r && !armed_r && !request_r) begin
         scan_en_r <= 1'b1;
@@ -559,5 +559,10 @@ module shk_node
   a_deselected_latency : assert property (@(posedge clk) disable iff (!i_rst_n)
     i_rst_n && !cfg.enable |=> (out_r.valid == $past(i_bus.valid))
                     && (!out_r.valid || out_r.data == $past(i_bus.data)));
+
+  // Scan enable falls in cycle c + 2 of a CAPTURE that arms a handshake, even while the
+  // acknowledge of the previous one is still high and the request waits for it to fall.
+  a_scan_en_off_after_armed : assert property (@(posedge clk) disable iff (!i_rst_n)
+    i_rst_n && armed_r |=> !scan_en_r);
 
 endmodule
