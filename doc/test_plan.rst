@@ -37,6 +37,13 @@ Tests
        ``net_status_poll``, ``net_trst_midscan``, ``net_reset_midpattern``,
        ``net_idle_passthrough``, ``net_compare_split`` (a gap at every word of
        a compare-off field that crosses a word boundary)
+   * - Capture under a high acknowledge
+     - ``net_capture_ack_high`` (a CAPTURE that meets the previous acknowledge
+       still high, first seen one cycle before it and in its cycle, with the
+       scan enable, shift enable and request checked in every cycle up to the
+       late request. The next pattern's first shift falls just after the late
+       acknowledge, so that only the high acknowledge sets ``overrun``, or in
+       its cycle, where the slice is dropped)
    * - Memory test
      - ``mem_marchc_one``, ``mem_marchc_eight``, ``mem_marchc_groups``,
        ``mem_fault_types``, ``mem_programmed``, ``mem_hold_lat1``,

@@ -639,6 +639,163 @@ task automatic test_net_capture_late(); /*verilator no_inline_task*/
   end
 endtask
 
+// CAPTURE UNDER A HIGH ACKNOWLEDGE
+// Arrival at a node in serial mode of the word in the given entry of the stream
+function automatic longint net_arrival(int node, int word); /*verilator no_inline_task*/
+  longint cycle;
+  cycle = run_start + word_entry[word] + 1;
+  for (int k = 0; k < node; k++) cycle += (node_cfg[k].enable ? NODE_LATENCY : 1) + PIPE_STAGES;
+  return cycle;
+endfunction
+
+// One pattern set on node 1 whose second CAPTURE, in cycle c, meets the first
+// acknowledge still high. That acknowledge comes in c - 1, or in c itself
+// when same_cycle is set, and falls 6 to 12 cycles after the request. A gap
+// after that CAPTURE puts the third pattern's first shift just after the late
+// acknowledge, or in its cycle when same_cycle is set.
+task automatic net_ack_high_set(bit same_cycle); /*verilator no_inline_task*/
+  localparam int NODE = 1;
+  localparam int P = 3;
+  localparam int S = 2;
+  localparam int WAIT_LIMIT = 40;
+  int lengths[CHANNELS];
+  int drop;
+  int shifts_expected;
+  int gap;
+  int entry;
+  longint capture1;
+  longint capture2;
+  longint shift_cycle[$];
+  longint first_ack;
+  longint ack_low;
+  longint rise;
+  longint cycle;
+  logic ack;
+  logic scan_en;
+  logic shift_en;
+  logic request;
+  bit scan_en_expected;
+  bit shift_expected;
+  bit request_expected;
+  logic [STATUS_BITS-1:0] status[NUM_NODES];
+  logic [STATUS_BITS-1:0] expected;
+
+  net_deselect_all();
+  net_geometry(1, 1, P);
+  net_node(NODE, 1'b1, $urandom_range(8, 1), 0, 0, S, 40);
+  drop = $urandom_range(12, 6);
+  foreach (lengths[ch]) lengths[ch] = $urandom_range(6, 1);
+  core_setup(NODE, lengths, $urandom(), 1, drop);
+  core_delay_at(NODE, 0, same_cycle ? 2 : 1);
+  net_print_layout();
+  $display("first acknowledge %s the second CAPTURE, fall %0d cycles after the request",
+           same_cycle ? "in the cycle of" : "one cycle before", drop);
+  node_apply();
+
+  // START, three patterns without mask slices, END
+  stream_reset_words();
+  put_control(OP_START, 1'b0);
+  for (int p = 0; p < 3; p++) begin
+    put_data_slices();
+    if (p < 2) put_control(OP_CAPTURE, 1'b0);
+    else put_control(OP_END, 1'b0);
+  end
+  stream_spread(0);
+
+  // The second acknowledge comes in c + drop + 2, one cycle later when
+  // same_cycle is set, and the third pattern's first shift in c + gap + 4.
+  gap = drop - 1;
+  entry = word_entry[control_word[2]] + 1;
+  repeat (gap) bus_stream.insert(entry, {1'b0, 1'b0, BUS_WIDTH'($urandom())});
+  for (int i = control_word[2] + 1; i < word_entry.size(); i++) word_entry[i] += gap;
+  stream_fill_expected();
+  // the last slice of the second and third patterns is shifted in both cases
+  flip_expected(NODE, 2 * P - 1, $urandom_range(node_cfg[NODE].channels - 1));
+  flip_expected(NODE, 3 * P - 1, $urandom_range(node_cfg[NODE].channels - 1));
+
+  stream_launch();
+  capture1 = net_arrival(NODE, control_word[1]);
+  capture2 = net_arrival(NODE, control_word[2]);
+  // shifts of the second pattern
+  for (int k = 2 * P - S; k < 2 * P; k++) begin
+    shift_cycle.push_back(net_arrival(NODE, slice_word[k]) + 2);
+  end
+
+  // Every cycle from the first request to the second. The outputs and the
+  // acknowledge are stable in mid-cycle.
+  first_ack = -1;
+  ack_low = -1;
+  rise = -1;
+  wait_until_cycle(capture1 + 2);
+  forever begin
+    cycle = bus_cycle;
+    ack = i_core_capture_ack[NODE];
+    scan_en = o_core_scan_en[NODE];
+    shift_en = o_core_shift_en[NODE];
+    request = o_core_capture_req[NODE];
+    if (cycle <= capture2 && first_ack < 0 && ack === 1'b1) first_ack = cycle;
+    if (cycle == capture2) begin
+      if (first_ack != (same_cycle ? capture2 : capture2 - 1) || ack !== 1'b1) begin
+        tb_error($sformatf("case not built: first acknowledge in cycle %0d, %s %b in cycle %0d",
+                           first_ack, "acknowledge at CAPTURE", ack, capture2));
+      end
+    end
+    if (cycle > capture2 && ack_low < 0 && ack === 1'b0) begin
+      ack_low = cycle;
+      rise = ack_low + 1 < capture2 + 2 ? capture2 + 2 : ack_low + 1;
+      $display("second CAPTURE in cycle c = %0d, acknowledge low from c + %0d, %s c + %0d",
+               capture2, ack_low - capture2, "request due in", rise - capture2);
+    end
+    if (cycle >= capture2) begin
+      request_expected = cycle <= first_ack || cycle == rise;
+      scan_en_expected = cycle > first_ack && cycle < capture2 + 2;
+      shift_expected = cycle > first_ack && cycle inside {shift_cycle};
+      if (scan_en !== scan_en_expected) begin
+        tb_error($sformatf("cycle c + %0d (%0d): node %0d o_core_scan_en %b, expected %b",
+                           cycle - capture2, cycle, NODE, scan_en, scan_en_expected));
+      end
+      if (shift_en !== shift_expected) begin
+        tb_error($sformatf("cycle c + %0d (%0d): node %0d o_core_shift_en %b, expected %b",
+                           cycle - capture2, cycle, NODE, shift_en, shift_expected));
+      end
+      if (request !== request_expected) begin
+        tb_error($sformatf("cycle c + %0d (%0d): node %0d o_core_capture_req %b, expected %b",
+                           cycle - capture2, cycle, NODE, request, request_expected));
+      end
+    end
+    if (cycle == rise) break;
+    if (cycle > capture2 + WAIT_LIMIT) begin
+      tb_error($sformatf("acknowledge not seen low within %0d cycles of CAPTURE", WAIT_LIMIT));
+      break;
+    end
+    @(negedge clk);
+  end
+  stream_finish();
+
+  // With same_cycle each later pattern loses its first shift, which falls in
+  // the cycle of an acknowledge. Otherwise every slice is shifted, and only
+  // the high acknowledge at CAPTURE sets overrun.
+  shifts_expected = same_cycle ? 3 * S - 2 : 3 * S;
+  if (stream_shift_count(NODE) != shifts_expected) begin
+    tb_error($sformatf("model: node %0d has %0d shifts, expected %0d", NODE,
+                       stream_shift_count(NODE), shifts_expected));
+  end
+  node_read_status(status);
+  expected = STATUS_BITS'(stream_status(NODE));
+  if (!expected[1]) tb_error("model: overrun not set");
+  if (status[NODE][1] !== 1'b1) tb_error($sformatf("node %0d overrun not set", NODE));
+  if (!status_matches(status[NODE], expected)) begin
+    net_error($sformatf("node %0d status %s, expected %s", NODE, status_text(status[NODE]),
+                        status_text(expected)));
+  end
+endtask
+
+task automatic test_net_capture_ack_high(); /*verilator no_inline_task*/
+  pinbus_set(1'b1);
+  net_ack_high_set(1'b0);
+  net_ack_high_set(1'b1);
+endtask
+
 // A bad control word stops the selected nodes until they are written again.
 task automatic test_net_framing(); /*verilator no_inline_task*/
   logic [BUS_WIDTH-1:0] bad[4] = '{16'hA5CA, 16'hA5D2, 16'hA5C1, 16'hA5C0};
@@ -1241,6 +1398,7 @@ task automatic run_net_test(input string name, output bit found); /*verilator no
     "net_compare_split": test_net_compare_split();
     "net_capture_limit": test_net_capture_limit();
     "net_capture_late": test_net_capture_late();
+    "net_capture_ack_high": test_net_capture_ack_high();
     "net_framing": test_net_framing();
     "net_bypass_latency": test_net_bypass_latency();
     "net_efficiency": test_net_efficiency();
