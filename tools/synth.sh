@@ -452,8 +452,8 @@ latch_out = checked("latch_loop.txt") if gated_latches else None
 borrowed = re.search(r"^\s+(-?\d+\.\d+)\s+\S+\s+latency and borrowed time$", read("latch_loop.txt"), re.M)
 read_path = checked("read_path.txt")
 enable_path = checked("enable_path.txt")
-hold_text = read("hold_loop.txt")
-if hold_text.strip() != "no path is found":
+hold_text = read("hold_loop.txt").strip()
+if hold_text != "no path is found":
     problems.append("hold_loop.txt: a path runs from the read data to the enables, or the report is unreadable")
 tap = checked("tap_path.txt")
 reset = checked("reset_path.txt")
@@ -486,7 +486,7 @@ if read_path:
     lines.append(f"  read data     {read_path[2]:7.3f} ns  {margin(read_path[2])}, {read_path[0]} to {read_path[1]}")
 if enable_path:
     lines.append(f"  enables       {enable_path[2]:7.3f} ns  {margin(enable_path[2])}, {enable_path[0]} to {enable_path[1]}")
-if not hold_text.strip() or hold_text.strip() == "no path is found":
+if hold_text == "no path is found":
     lines.append("  read data to enables: no path")
 if tap:
     lines.append(f"  through TAP   {tap[2]:7.3f} ns  {margin(tap[2])}, {tap[0]} to {tap[1]}")

@@ -71,7 +71,7 @@ report_checks -from [all_registers -level_sensitive] -to [all_registers -edge_tr
 report_checks -from $reset_port -digits 3 > $out/reset_path.txt
 
 # Hold comes from registers, so no path may run from the macro read data to the macro
-# enables. The read data ends at the collars' record registers.
+# enables. The read data ends in the collars.
 report_checks -from [get_ports i_mem_rdata*] -to [get_ports {o_mem_ce* o_mem_we*}] -digits 3 \
   > $out/hold_loop.txt
 report_checks -from [get_ports i_mem_rdata*] -digits 3 > $out/read_path.txt
