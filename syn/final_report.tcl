@@ -258,8 +258,8 @@ foreach corner {slow fast} {
 }
 
 # Hold comes from registers, so no path may run from the macro read data to the
-# macro enables. The read data ends at the collars' record registers, and the
-# enables start at registers.
+# macro enables. The read data ends in the collars, and the enables start at
+# registers or at the system port.
 foreach corner {slow fast} {
   foreach {check delay} $checks {
     report_path $report loop $corner $check \

@@ -7,6 +7,8 @@
 #   enable   enables of the clock gates
 #   ungated  other registers on the main clock
 #   other    other ports and the TDO latches
+# The read data ends in the collars, at end points of the register and enable
+# classes. Its minimum input delay keeps those hold paths far above the repair's aim.
 set ::hold_classes {memory chain gated latch enable ungated other}
 set ::clock_gate_master sg13g2_lgcp_1
 
