@@ -429,3 +429,39 @@ task automatic fbm_longest_pause(input int m, output longint longest); /*verilat
     if (extra > longest) longest = extra;
   end
 endtask
+
+// Longest wait of a failing read's record for its entry register, for memory m
+// at read latency 1 alone in its group. A read stays at compare until the next
+// access issues, and its record can be taken from the cycle after that. A stop
+// behind a read ends when the record of the latest failing read before it is
+// taken, so where a write follows the failing read the stop is one cycle
+// shorter than the wait. A stop behind a write or before any failing read is
+// an error, because no waiting record can cause it.
+task automatic fbm_longest_wait(input int m, output longint longest); /*verilator no_inline_task*/
+  longint cycles[$];
+  longint waited;
+  int failed = -1;
+  int stray = 0;
+  pause_cycles(m, cycles);
+  longest = 0;
+  if (cycles.size() != march_access_count(m) || cycles.size() - 1 != pause_quiet_gap.size()) begin
+    tb_error($sformatf("memory %0d: %0d accesses, %0d in the model and %0d in the quiet run", m,
+                       cycles.size(), march_access_count(m), pause_quiet_gap.size() + 1));
+    return;
+  end
+  for (int k = 1; k < cycles.size(); k++) begin
+    if (k >= 2 && !march_access_write(m, k - 2) && march_access_fail(m, k - 2) != 0) failed = k - 2;
+    if (cycles[k] - cycles[k-1] == pause_quiet_gap[k-1]) continue;
+    if (failed < 0 || march_access_write(m, k - 1)) begin
+      if (stray < 5) begin
+        tb_error($sformatf("memory %0d: access %0d in cycle %0d, %0d cycles after a %s, with no record waiting",
+                           m, k, cycles[k], cycles[k] - cycles[k-1],
+                           march_access_write(m, k - 1) ? "write" : "read"));
+      end
+      stray++;
+      continue;
+    end
+    waited = cycles[k] - cycles[failed+1] - 1;
+    if (waited > longest) longest = waited;
+  end
+endtask

@@ -210,6 +210,7 @@ task automatic test_fbm_pins_rate(); /*verilator no_inline_task*/
   longint first;
   longint last;
   longint longest;
+  longint waited;
   longint window_end;
   longint window_start;
   int total;
@@ -245,15 +246,17 @@ task automatic test_fbm_pins_rate(); /*verilator no_inline_task*/
     fbm_span(memory[c], first, last);
     pause_quiet_gap = quiet_gap[c];
     fbm_longest_pause(memory[c], longest);
-    $display("controller %0d: %0d entries, run of %0d cycles against %0d without failures, %0.1f cycles more an entry, longest hold %0d",
+    fbm_longest_wait(memory[c], waited);
+    $display("controller %0d: %0d entries, run of %0d cycles against %0d without failures, %0.1f cycles more an entry, longest hold %0d, longest wait %0d",
              c, entries, last - first + 1, quiet_last[c] - quiet_first[c] + 1,
-             real'((last - first) - (quiet_last[c] - quiet_first[c])) / real'(entries), longest);
+             real'((last - first) - (quiet_last[c] - quiet_first[c])) / real'(entries), longest,
+             waited);
     if ((last - first) - (quiet_last[c] - quiet_first[c]) > 3 * FBM_PIN_CYCLES * entries + 64) begin
       tb_error($sformatf("controller %0d: run longer than 24 cycles an entry", c));
     end
-    if (longest > FBM_HOLD_LIMIT) begin
+    if (waited > FBM_HOLD_LIMIT) begin
       tb_error($sformatf("memory %0d: a read waited %0d cycles for its entry register", memory[c],
-                         longest));
+                         waited));
     end
     if (entries > 0 && (window_end < 0 || fbm_entry_cycle[memory[c]][$] < window_end)) begin
       window_end = fbm_entry_cycle[memory[c]][$];
@@ -288,9 +291,16 @@ task automatic test_fbm_pins_rate(); /*verilator no_inline_task*/
   fbm_pins_end(1'b1);
   total = fbm_compare(3'b001, 1'b1);
   fbm_span(memory[0], first, last);
-  $display("controller 0 alone: %0d entries, run of %0d cycles, %0.1f cycles more an entry (plan %0d)",
+  pause_quiet_gap = quiet_gap[0];
+  fbm_longest_wait(memory[0], waited);
+  $display("controller 0 alone: %0d entries, run of %0d cycles, %0.1f cycles more an entry (plan %0d), longest wait %0d",
            total, last - first + 1,
-           real'((last - first) - (quiet_last[0] - quiet_first[0])) / real'(total), FBM_PIN_CYCLES);
+           real'((last - first) - (quiet_last[0] - quiet_first[0])) / real'(total), FBM_PIN_CYCLES,
+           waited);
+  if (waited > FBM_HOLD_LIMIT) begin
+    tb_error($sformatf("controller 0 alone: a read waited %0d cycles for its entry register",
+                       waited));
+  end
   if ((last - first) - (quiet_last[0] - quiet_first[0]) > FBM_PIN_CYCLES * total + 64) begin
     tb_error("controller 0 alone: run longer than 8 cycles an entry");
   end
