@@ -41,9 +41,14 @@ Tests
      - ``net_capture_ack_high`` (a CAPTURE that meets the previous acknowledge
        still high, first seen one cycle before it and in its cycle, with the
        scan enable, shift enable and request checked in every cycle up to the
-       late request. The next pattern's first shift falls just after the late
+       late request. The acknowledge falls long after the CAPTURE, and also
+       in the two cycles after it, where the request rises in ``c + 2`` and
+       ``c + 3``. The next pattern's first shift falls just after the late
        acknowledge, so that only the high acknowledge sets ``overrun``, or in
-       its cycle, where the slice is dropped)
+       its cycle, where the slice is dropped), ``net_capture_end_open`` (the
+       last capture acknowledged in the cycle of END and 1, 2 and 3 to 10
+       cycles after it. The request stays high up to the acknowledge, and
+       scan enable stays low after END, with every cycle checked)
    * - Memory test
      - ``mem_marchc_one``, ``mem_marchc_eight``, ``mem_marchc_groups``,
        ``mem_fault_types``, ``mem_programmed``, ``mem_hold_lat1``,

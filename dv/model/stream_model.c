@@ -582,16 +582,12 @@ static void do_capture(int n, long long arrival, int fill) {
   core_t *core = &model.core[n];
   long long request = arrival + 2;
 
-  /* The cycle in which the node looks at the acknowledge is not defined, so a fall in
-   * c + 1 or c + 2 has no single outcome. */
-  if (core->ack_low_from == arrival + 1 || core->ack_low_from == arrival + 2)
-    warn("acknowledge falls too close to CAPTURE for a defined outcome", n, arrival);
-  if (core->ack_low_from > arrival + 2) {
-    /* acknowledge still high: the request waits for it to fall */
-    request = core->ack_low_from + 1;
+  /* Acknowledge still high in the CAPTURE cycle. Scan enable falls in c + 2 as usual, and
+   * the request rises the cycle after the acknowledge is first seen low, not before c + 2. */
+  if (core->ack_low_from > arrival) {
+    if (core->ack_low_from + 1 > request) request = core->ack_low_from + 1;
     s->overrun = 1;
     note_status(n, arrival + 2);
-    set_level(n, arrival + 2, SIG_SCAN_EN, ANY);
   }
   int delay = core_delay(n);
   long long ack = request + delay;
@@ -605,7 +601,7 @@ static void do_capture(int n, long long arrival, int fill) {
   s->handshake = 1;
   s->request_cycle = request;
   s->ack_cycle = ack;
-  set_level(n, request, SIG_SCAN_EN, LOW);
+  set_level(n, arrival + 2, SIG_SCAN_EN, LOW);
   set_level(n, request, SIG_REQUEST, HIGH);
   set_level(n, ack + 1, SIG_SCAN_EN, HIGH);
   set_level(n, ack + 1, SIG_REQUEST, LOW);
@@ -630,6 +626,12 @@ static void node_word(int n, int index, int fill) {
       s->in_mask = s->mask_next;
       s->word = 0;
       s->slice = 0;
+      /* An acknowledge due after this START is not modelled. The rise at A + 1 that END
+       * held back is put back, as the model predicted before. */
+      if (s->handshake && s->ack_cycle + 1 > t + 2) {
+        warn("START arrives before the last acknowledge", n, t);
+        set_level(n, s->ack_cycle + 1, SIG_SCAN_EN, HIGH);
+      }
       s->handshake = 0;
       field->count = 0;
       field->bits = 0;
@@ -709,9 +711,10 @@ static void node_word(int n, int index, int fill) {
     s->pattern_count = (s->pattern_count + 1) & 0xFFFFu;
     s->busy = 0;
     s->state = NODE_IDLE;
-    if (s->handshake && s->ack_cycle + 1 > t + 2)
-      warn("END arrives before the last acknowledge", n, t);
     set_level(n, t + 2, SIG_SCAN_EN, LOW);
+    /* A handshake still open at END runs to completion, but the node is idle by then, so
+     * scan enable stays low at A + 1. The later event wins in the same cycle. */
+    if (s->handshake && s->ack_cycle + 1 > t + 2) set_level(n, s->ack_cycle + 1, SIG_SCAN_EN, LOW);
     note_status(n, t + 1);
   } else {
     s->framing = 1;

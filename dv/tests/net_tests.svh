@@ -650,16 +650,15 @@ endfunction
 
 // One pattern set on node 1 whose second CAPTURE, in cycle c, meets the first
 // acknowledge still high. That acknowledge comes in c - 1, or in c itself
-// when same_cycle is set, and falls 6 to 12 cycles after the request. A gap
+// when same_cycle is set, and falls drop cycles after the request does. A gap
 // after that CAPTURE puts the third pattern's first shift just after the late
 // acknowledge, or in its cycle when same_cycle is set.
-task automatic net_ack_high_set(bit same_cycle); /*verilator no_inline_task*/
+task automatic net_ack_high_set(bit same_cycle, int drop); /*verilator no_inline_task*/
   localparam int NODE = 1;
   localparam int P = 3;
   localparam int S = 2;
   localparam int WAIT_LIMIT = 40;
   int lengths[CHANNELS];
-  int drop;
   int shifts_expected;
   int gap;
   int entry;
@@ -683,7 +682,6 @@ task automatic net_ack_high_set(bit same_cycle); /*verilator no_inline_task*/
   net_deselect_all();
   net_geometry(1, 1, P);
   net_node(NODE, 1'b1, $urandom_range(8, 1), 0, 0, S, 40);
-  drop = $urandom_range(12, 6);
   foreach (lengths[ch]) lengths[ch] = $urandom_range(6, 1);
   core_setup(NODE, lengths, $urandom(), 1, drop);
   core_delay_at(NODE, 0, same_cycle ? 2 : 1);
@@ -792,8 +790,127 @@ endtask
 
 task automatic test_net_capture_ack_high(); /*verilator no_inline_task*/
   pinbus_set(1'b1);
-  net_ack_high_set(1'b0);
-  net_ack_high_set(1'b1);
+  net_ack_high_set(1'b0, $urandom_range(12, 6));
+  net_ack_high_set(1'b1, $urandom_range(12, 6));
+
+  // acknowledge first seen low in c + 1 and in c + 2
+  net_ack_high_set(1'b0, 1);
+  net_ack_high_set(1'b0, 2);
+  net_ack_high_set(1'b1, 1);
+endtask
+
+// END WITH AN OPEN HANDSHAKE
+// One pattern set of two patterns on node 2, whose capture is acknowledged in
+// cycle e + offset after the arrival e of END. The request stays high up to
+// the acknowledge, and scan enable stays low from the capture on, rising only
+// in e + 1 when the acknowledge comes in e.
+task automatic net_end_open_set(int offset); /*verilator no_inline_task*/
+  localparam int NODE = 2;
+  localparam int P = 3;
+  localparam int S = 2;
+  int lengths[CHANNELS];
+  int drop;
+  int shifts_expected;
+  longint capture;
+  longint end_cycle;
+  longint ack_cycle;
+  longint first_shifts[$];
+  longint second_shifts[$];
+  longint cycle;
+  logic scan_en;
+  logic shift_en;
+  logic request;
+  bit scan_en_expected;
+  bit shift_expected;
+  bit request_expected;
+  logic [STATUS_BITS-1:0] status[NUM_NODES];
+  logic [STATUS_BITS-1:0] expected;
+
+  // without gaps END comes P + 1 cycles after CAPTURE and the request 2 after it
+  net_deselect_all();
+  net_geometry(1, 1, P);
+  net_node(NODE, 1'b1, $urandom_range(8, 1), 0, 0, S, 60);
+  drop = $urandom_range(3, 1);
+  foreach (lengths[ch]) lengths[ch] = $urandom_range(6, 1);
+  core_setup(NODE, lengths, $urandom(), P - 1 + offset, drop);
+  net_print_layout();
+  $display("acknowledge in e + %0d, falling %0d cycles after the request does", offset, drop);
+  node_apply();
+
+  stream_reset_words();
+  put_control(OP_START, 1'b0);
+  put_data_slices();
+  put_control(OP_CAPTURE, 1'b0);
+  put_data_slices();
+  put_control(OP_END, 1'b0);
+  stream_spread(0);
+  stream_fill_expected();
+
+  stream_launch();
+  capture = net_arrival(NODE, control_word[1]);
+  end_cycle = net_arrival(NODE, control_word[2]);
+  ack_cycle = end_cycle + offset;
+  for (int k = P - S; k < P; k++) first_shifts.push_back(net_arrival(NODE, slice_word[k]) + 2);
+  for (int k = 2 * P - S; k < 2 * P; k++) begin
+    second_shifts.push_back(net_arrival(NODE, slice_word[k]) + 2);
+  end
+
+  // every cycle from CAPTURE to the fall of the acknowledge
+  wait_until_cycle(capture);
+  while (bus_cycle <= ack_cycle + drop + 2) begin
+    cycle = bus_cycle;
+    scan_en = o_core_scan_en[NODE];
+    shift_en = o_core_shift_en[NODE];
+    request = o_core_capture_req[NODE];
+    if (cycle == ack_cycle && i_core_capture_ack[NODE] !== 1'b1) begin
+      tb_error($sformatf("case not built: acknowledge low in cycle e + %0d (%0d)", offset, cycle));
+    end
+    request_expected = cycle >= capture + 2 && cycle <= ack_cycle;
+    scan_en_expected = cycle < capture + 2 || (cycle > ack_cycle && cycle < end_cycle + 2);
+    shift_expected = cycle inside {first_shifts} ||
+        (cycle > ack_cycle && cycle inside {second_shifts});
+    if (scan_en !== scan_en_expected) begin
+      tb_error($sformatf("cycle e + %0d (%0d): node %0d o_core_scan_en %b, expected %b",
+                         cycle - end_cycle, cycle, NODE, scan_en, scan_en_expected));
+    end
+    if (shift_en !== shift_expected) begin
+      tb_error($sformatf("cycle e + %0d (%0d): node %0d o_core_shift_en %b, expected %b",
+                         cycle - end_cycle, cycle, NODE, shift_en, shift_expected));
+    end
+    if (request !== request_expected) begin
+      tb_error($sformatf("cycle e + %0d (%0d): node %0d o_core_capture_req %b, expected %b",
+                         cycle - end_cycle, cycle, NODE, request, request_expected));
+    end
+    @(negedge clk);
+  end
+  stream_finish();
+
+  // The second pattern's shifts fall in e and e + 1, so only the one in e + 1
+  // is applied, and only when the acknowledge comes in e.
+  shifts_expected = offset == 0 ? S + 1 : S;
+  if (stream_shift_count(NODE) != shifts_expected) begin
+    tb_error($sformatf("model: node %0d has %0d shifts, expected %0d", NODE,
+                       stream_shift_count(NODE), shifts_expected));
+  end
+  if (core_captures(NODE) != 1) begin
+    tb_error($sformatf("core %0d captured %0d times, expected 1", NODE, core_captures(NODE)));
+  end
+  node_read_status(status);
+  expected = STATUS_BITS'(stream_status(NODE));
+  if (!expected[1]) tb_error("model: overrun not set");
+  if (status[NODE][1] !== 1'b1) tb_error($sformatf("node %0d overrun not set", NODE));
+  if (!status_matches(status[NODE], expected)) begin
+    net_error($sformatf("node %0d status %s, expected %s", NODE, status_text(status[NODE]),
+                        status_text(expected)));
+  end
+endtask
+
+task automatic test_net_capture_end_open(); /*verilator no_inline_task*/
+  pinbus_set(1'b1);
+  net_end_open_set(0);
+  net_end_open_set(1);
+  net_end_open_set(2);
+  net_end_open_set($urandom_range(10, 3));
 endtask
 
 // A bad control word stops the selected nodes until they are written again.
@@ -1399,6 +1516,7 @@ task automatic run_net_test(input string name, output bit found); /*verilator no
     "net_capture_limit": test_net_capture_limit();
     "net_capture_late": test_net_capture_late();
     "net_capture_ack_high": test_net_capture_ack_high();
+    "net_capture_end_open": test_net_capture_end_open();
     "net_framing": test_net_framing();
     "net_bypass_latency": test_net_bypass_latency();
     "net_efficiency": test_net_efficiency();
