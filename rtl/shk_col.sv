@@ -111,6 +111,10 @@ module shk_col
   logic [WIDTH-1:0] mismatch;
   logic compare_fail;
   logic compare_stuck;
+  logic record_valid_r;
+  fail_read_t record_r;
+  logic record_free;  // empty, or taken in this cycle
+  logic record_load;
   logic [SHADOW_W-1:0] shadow_r;
 
   // Bit value of a background before polarity.
@@ -233,27 +237,46 @@ module shk_col
   assign mismatch = i_mem_rdata[WIDTH-1:0] ^ expect_word;
   assign compare_fail = compare_valid_r & |mismatch;
 
-  // FAULT RECORD AND HOLD
-  if (LATENCY2_EN) begin : g_record_register
-    // A second read may already be in the macro when a compare fails, so one record is kept here.
+  // FAULT RECORD
+  // The register loads in every cycle in which it is free, so its enable comes from registers
+  // and the take alone. Only the valid bit waits for the compare.
+  assign record_free = ~record_valid_r | i_rec_take;
+  assign record_load = compare_fail & record_free;
+
+  always_ff @(posedge clk) begin
+    if (!i_rst_n) begin
+      record_valid_r <= 1'b0;
+    end else begin
+      record_valid_r <= record_load | (record_valid_r & ~i_rec_take);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (record_free) begin
+      record_r.row <= ROW_W'(compare_info_r.row);
+      record_r.bits <= MEM_DATA_W'(mismatch);
+    end
+  end
+
+  assign o_rec_valid = record_valid_r;
+  assign o_rec = record_r;
+
+  // COMPARE STAGE AND HOLD
+  if (LATENCY2_EN) begin : g_latency2
+    // A second read may already be in the macro when a compare fails, so with latency2 set
+    // the hold follows the compare. With it clear the collar holds as a latency-1 build does.
     logic inside_r;
     read_info_t inside_info_r;
-    logic record_valid_r;
-    fail_read_t record_r;
-    logic record_load;
 
-    assign compare_stuck = compare_fail & record_valid_r & ~i_rec_take;
-    assign record_load = compare_fail & ~compare_stuck;
+    assign compare_stuck = (latency2 ? compare_fail : compare_valid_r) & ~record_free;
 
     always_ff @(posedge clk) begin
       if (!i_rst_n) begin
         inside_r <= 1'b0;
         compare_valid_r <= 1'b0;
-        record_valid_r <= 1'b0;
       end else begin
         inside_r <= issue_read & latency2;
         compare_valid_r <= compare_stuck | inside_r | (issue_read & ~latency2);
-        record_valid_r <= record_load | (record_valid_r & ~i_rec_take);
       end
     end
 
@@ -264,38 +287,23 @@ module shk_col
       if (!compare_stuck) begin
         compare_info_r <= latency2 ? inside_info_r : issue_info;
       end
-      if (record_load) begin
-        record_r.row <= ROW_W'(compare_info_r.row);
-        record_r.bits <= MEM_DATA_W'(mismatch);
-      end
     end
 
-    assign o_rec_valid = record_valid_r;
-    assign o_rec = record_r;
     assign o_hold = compare_stuck | (inside_r & ((record_valid_r & ~i_rec_take) | record_load));
 
     // ASSERTIONS
     a_stuck_without_inside : assert property (@(posedge clk) disable iff (!i_rst_n)
       compare_stuck |-> !inside_r);
-    a_record_stable : assert property (@(posedge clk) disable iff (!i_rst_n)
-      i_rst_n && record_valid_r && !i_rec_take |=> record_valid_r && $stable(record_r));
-  end else begin : g_record_register_latency1
-    // The record waits here for the take, so hold comes from registers and never from the read
-    // data. A read at compare while the register stays full is kept on the macro output.
-    logic record_valid_r;
-    fail_read_t record_r;
-    logic record_load;
-
-    assign compare_stuck = compare_valid_r & record_valid_r & ~i_rec_take;
-    assign record_load = compare_fail & ~compare_stuck;
+  end else begin : g_latency1
+    // A read at compare waits behind a full register whether it fails or not, so the hold
+    // comes from registers and never from the read data. The macro keeps the word meanwhile.
+    assign compare_stuck = compare_valid_r & ~record_free;
 
     always_ff @(posedge clk) begin
       if (!i_rst_n) begin
         compare_valid_r <= 1'b0;
-        record_valid_r <= 1'b0;
       end else begin
         compare_valid_r <= compare_stuck | issue_read;
-        record_valid_r <= record_load | (record_valid_r & ~i_rec_take);
       end
     end
 
@@ -303,21 +311,9 @@ module shk_col
       if (issue_read) begin
         compare_info_r <= issue_info;
       end
-      if (record_load) begin
-        record_r.row <= ROW_W'(compare_info_r.row);
-        record_r.bits <= MEM_DATA_W'(mismatch);
-      end
     end
 
-    assign o_rec_valid = record_valid_r;
-    assign o_rec = record_r;
     assign o_hold = compare_stuck;
-
-    // ASSERTIONS
-    a_record_stable : assert property (@(posedge clk) disable iff (!i_rst_n)
-      i_rst_n && record_valid_r && !i_rec_take |=> record_valid_r && $stable(record_r));
-    a_stuck_keeps_macro : assert property (@(posedge clk) disable iff (!i_rst_n)
-      compare_stuck |-> !issue_read);
   end
 
   // FAIL FLAG
@@ -365,6 +361,12 @@ module shk_col
     o_hold |-> i_hold && !test_ce);
   a_take_only_valid : assert property (@(posedge clk) disable iff (!i_rst_n)
     i_rec_take |-> o_rec_valid);
+  a_record_stable : assert property (@(posedge clk) disable iff (!i_rst_n)
+    i_rst_n && record_valid_r && !i_rec_take |=> record_valid_r && $stable(record_r));
+  a_full_register_holds : assert property (@(posedge clk) disable iff (!i_rst_n)
+    compare_valid_r && record_valid_r && !i_rec_take && !latency2 |-> o_hold && !test_ce);
+  a_stuck_read_kept : assert property (@(posedge clk) disable iff (!i_rst_n)
+    i_rst_n && compare_stuck |=> compare_valid_r && $stable(compare_info_r));
   a_compare_once : assert property (@(posedge clk) disable iff (!i_rst_n)
     i_rst_n && compare_valid_r && !compare_stuck
     |=> !compare_valid_r || $past(issue_read && !latency2) ||

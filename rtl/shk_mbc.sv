@@ -98,7 +98,7 @@ module shk_mbc
   localparam logic [NUM_ELEMENTS-1:0] ELEMENTS_ALL = '1;
 
   // Records can still arrive a few cycles after the last access (read latency 2,
-  // then the latency-2 collar's record register), so the run ends only after
+  // then the collar's record register), so the run ends only after
   // this many cycles without an operation, a hold, a pending record or a record
   // on its way into the FIFO.
   localparam int unsigned QUIET_CYCLES = 4;
@@ -416,8 +416,9 @@ module shk_mbc
   end
 
   // SEQUENCE STEP
-  // The sequence state once the operation on the bus has issued. Hold arrives late in the
-  // cycle, so it only chooses between this step and the current state.
+  // The sequence state once the operation on the bus has issued. Hold comes through the record
+  // arbiter, and in a collar with latency2 set from the compare, so it only chooses between
+  // this step and the current state.
   always_comb begin
     step_state = state_r;
     step_group = group_r;
@@ -483,7 +484,7 @@ module shk_mbc
   end
 
   // Selection with no operation on the bus, a leading pause and a counting pause step under
-  // hold, because nothing waits to issue. Hold is late, so it enters last.
+  // hold, because nothing waits to issue. Hold enters last, for the reason above.
   assign step_free = !(state_r inside {ST_SELECT, ST_SETUP, ST_RUN}) ||
       ((state_r == ST_SELECT) && !op_valid_r) || ((state_r == ST_SETUP) && lead_pause) ||
       (pause_element && !op_valid_r);

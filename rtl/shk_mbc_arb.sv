@@ -47,8 +47,9 @@ module shk_mbc_arb
   end
 
   // GRANT
-  // The take is combinational because it feeds the collars' hold in the same cycle. The order
-  // comes from the pointer alone, so a request passes one AND-OR on its way to the take.
+  // The take is combinational, because the collars' hold and record registers use it in the
+  // same cycle and the hold reaches the memory enables. Requests come from registers and the
+  // order from the pointer alone, so a request passes one AND-OR on its way to the take.
   always_comb begin
     request = i_rec_valid & {MEMS_PER_CTRL{i_record_ready & i_room}};
     for (int j = 0; j < MEMS_PER_CTRL; j++) begin
@@ -71,10 +72,9 @@ module shk_mbc_arb
   end
 
   // PICKED READ
-  // The read is encoded and written into the FIFO one cycle after the take, to keep the
-  // encoder off the path from the macro outputs. The FIFO counts the record from the push.
-  // The data registers load every cycle, because an enable from the take would be one more
-  // wide fan-out at the end of that path.
+  // The read is encoded and written into the FIFO one cycle after the take, which is when the
+  // FIFO and the fail-bitmap unit expect it. The FIFO counts the record from the push. The
+  // data registers load every cycle, so they need no enable.
   always_ff @(posedge clk) begin
     if (!i_rst_n) begin
       picked_valid_r <= 1'b0;

@@ -71,4 +71,9 @@ module shk_mbc_tag
   a_take_valid : assert property (@(posedge clk) disable iff (!i_rst_n)
     (i_rec_take & ~i_rec_valid) == '0);
 
+  for (genvar j = 0; j < MEMS_PER_CTRL; j++) begin : g_check
+    a_tag_stable : assert property (@(posedge clk) disable iff (!i_rst_n)
+      i_rst_n && i_rec_valid[j] && !i_rec_take[j] |=> $stable(o_rec_tag[j]));
+  end
+
 endmodule
