@@ -4,6 +4,7 @@ module fbm_tag_harness
   import hold_formal_pkg::*;
 (
   input logic clk,
+  input logic i_rst_n,  // a reset at any time after the first cycle
   input mem_op_t i_op,
   input fbm_tag_t i_tag,  // element, operation and column of the operation on the bus
   input logic [2:0][MEM_DATA_W-1:0] i_pattern,  // failing bits of a read issued now
@@ -58,7 +59,7 @@ module fbm_tag_harness
     started_r <= 1'b1;
   end
 
-  assign rst_n = started_r;
+  assign rst_n = started_r && i_rst_n;
 
   // The controller's hold is the OR of its collars' holds.
   assign hold = |col_hold;
@@ -295,6 +296,8 @@ module fbm_tag_harness
       c_latency2_held : cover (latency2[2] && g_col[2].u_col.compare_stuck && !i_room);
       c_latency2_inside : cover (latency2[1] && col_hold[1] && inside_r[1] && col_rec_valid[1]);
       c_latency1_held : cover (col_hold[0] && !i_room && i_ready);
+      c_latency1_read_past_record : cover (col_rec_valid[0] && !col_take[0] && read[0] &&
+                                           queued_r[0] == QUEUE_W'(1));
       c_tag_change : cover (late_tag_r && check_r && entry.slot == 3'd1 && entry.element != '0);
     end
   end

@@ -11,7 +11,7 @@ package hold_formal_pkg;
   localparam int unsigned DATA_MAX_W = 8;
 
   // COLLAR SET
-  // Collar 0 has no record register and no column mux. Collars 1 and 2 are built for
+  // Collar 0 is built for latency 1 and has no column mux. Collars 1 and 2 are built for
   // latency 2 and run at latency 1 or 2 as their configuration says.
   localparam mem_cfg_t [COLLARS-1:0] CFGS = '{
     '{row_bits: 4'd1, col_bits: 2'd0, width: 7'd8, max_read_latency: 2'd2},

@@ -4,6 +4,7 @@ module hold_harness
   import hold_formal_pkg::*;
 (
   input logic clk,
+  input logic i_rst_n,  // a reset at any time after the first cycle
   input mem_op_t i_op,
   input logic [2:0][MEM_DATA_W-1:0] i_pattern,  // failing bits of a read issued now
   input logic [MEM_DATA_W-1:0] i_upper,  // macro outputs above the memory's width
@@ -47,7 +48,7 @@ module hold_harness
     started_r <= 1'b1;
   end
 
-  assign rst_n = started_r;
+  assign rst_n = started_r && i_rst_n;
 
   // The controller's hold is the OR of its collars' holds.
   assign hold = |col_hold;
@@ -247,6 +248,31 @@ module hold_harness
     end
   end
 
+  // LATENCY-1 PAUSE RULE
+  // With latency2 clear, a read is at compare in the cycle after it and again after each cycle
+  // in which it paused the controller. The collar pauses the controller exactly when its record
+  // register is full and not taken while a read is at compare, whatever that read returns.
+  logic [COLLARS-1:0] at_compare_r;
+  logic [COLLARS-1:0] compare_failing_r;  // the read at compare fails
+  logic [COLLARS-1:0] rule_pause;
+
+  always_comb begin
+    for (int k = 0; k < COLLARS; k++) begin
+      rule_pause[k] = !latency2[k] && at_compare_r[k] && col_rec_valid[k] && !col_take[k];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < COLLARS; k++) begin
+      if (!rst_n) begin
+        at_compare_r[k] <= 1'b0;
+      end else begin
+        at_compare_r[k] <= (read[k] && !latency2[k]) || rule_pause[k];
+      end
+      if (read[k]) compare_failing_r[k] <= failing[k];
+    end
+  end
+
   // RECORD CHECK
   // The record of a push is on the arbiter's output one cycle after the take.
   logic check_r;
@@ -315,6 +341,7 @@ module hold_harness
   // The cover run must reach each of these, so that the proof cannot pass for want of traffic.
   logic late_record_r;  // a record of collar 1 taken at latency 2
   logic held_r;  // collar 0 held in the last cycle
+  logic reset_held_r;  // a reset came while collar 0 held
 
   always_ff @(posedge clk) begin
     held_r <= col_hold[0];
@@ -322,6 +349,11 @@ module hold_harness
       late_record_r <= 1'b0;
     end else if (col_take[1] && latency2[1]) begin
       late_record_r <= 1'b1;
+    end
+    if (!started_r) begin
+      reset_held_r <= 1'b0;
+    end else if (!i_rst_n && held_r) begin
+      reset_held_r <= 1'b1;
     end
   end
 
@@ -333,6 +365,10 @@ module hold_harness
       c_all_pending : cover (&col_rec_valid && !fifo_ready && fifo_count == 4'(FIFO_DEPTH));
       c_latency_change : cover (late_record_r && col_take[1] && !latency2[1]);
       c_drained : cover (late_record_r && quiet && quiet_run_r == 3'(QUIET_CYCLES - 1));
+      c_latency1_passing_held : cover (col_hold[0] && at_compare_r[0] && !compare_failing_r[0]);
+      c_latency1_mode_held : cover (!latency2[2] && col_hold[2] && !compare_failing_r[2] &&
+                                    i_op.valid && !i_op.write);
+      c_reset_after_hold : cover (reset_held_r && col_take[0] && fifo_count != '0);
     end
   end
 
@@ -364,6 +400,9 @@ module hold_harness
         if (mem_ce[k]) begin
           a_issue_address : assert (mem_addr[k] == i_op.addr);
           a_issue_write : assert (mem_we[k] == i_op.write);
+        end
+        if (!latency2[k]) begin
+          a_latency1_hold : assert (col_hold[k] == rule_pause[k]);
         end
         a_record_has_read : assert (!col_take[k] || queued_r[k] != '0);
         a_queue_bound : assert (int'(queued_r[k]) + int'(failing[k]) - int'(col_take[k]) <=
