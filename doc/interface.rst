@@ -2038,8 +2038,8 @@ be taken from the next cycle on.
 With ``latency2`` clear, the controller pauses (no operation issues) in every
 cycle in which a collar's record register is full and not taken while a read
 of that collar is at compare. A read is at compare in the cycle after it, and
-again in each cycle after a pause in which it was at compare, because the
-macro keeps its data through the pause. The pause follows from the waiting
+again in each cycle after one in which its collar paused the controller this
+way, because the macro keeps its data meanwhile. The pause follows from the waiting
 record alone, so a read that passes pauses behind a waiting record as a
 failing one does. A failing read whose record is taken in the cycle after its
 compare costs no cycle, and so does one that no read of its collar follows in
