@@ -45,10 +45,11 @@ First review
      - At read latency 2, with the record register full and back-to-back
        reads, a second read already inside the macro replaced the held data,
        so a fail was lost or logged against the wrong row.
-     - Latency-1 collars hold on a failing read whose record is not taken,
-       and the macro keeps the data. Latency-2 collars have one record
-       register and hold while an access is inside the macro and the
-       register is occupied and not taken, or loading.
+     - Every collar has one record register. A latency-1 collar pauses while
+       its register is full and not taken and a read is at compare, and the
+       macro keeps that read's data. A latency-2 collar also pauses while an
+       access is inside the macro and the register is occupied and not taken,
+       or loading.
      - ``mem_hold_lat1``, ``mem_hold_lat2`` with the ``hold_check`` checker,
        and the unbounded hold proof of ``make formal`` (three collars at read
        latency 1 and 2, FIFO depth 2)
@@ -84,11 +85,9 @@ First review
      - high
      - A 16K x 64 collar with an encoded record register came to about 720
        cells against the limit of 600.
-     - Latency-1 collars keep no record register, because the held macro
-       output is the storage. Only latency-2 collars have one. A collar
-       passes a failing read as its row and failing-bit vector, and each
-       controller encodes the first and last failing I/O and the
-       more-than-two flag once, after its arbiter.
+     - A collar keeps its record unencoded, as its row and failing-bit
+       vector, and each controller encodes the first and last failing I/O
+       and the more-than-two flag once, after its arbiter.
      - ``make synth``, collar cells per collar type
    * - F8
      - medium
