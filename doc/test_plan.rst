@@ -290,6 +290,18 @@ Tests
        after the one before it, except one cycle left out after the next
        read when the failing collar has ``latency2`` set and a read follows,
        and none when a write follows or the collar has ``latency2`` clear)
+   * - Pause behind a record register at read latency 1
+     - ``fix_lat1_pair_read`` and ``fix_lat1_pair_write`` (memories 8 and 9
+       of controller 1 with ``latency2`` clear failing the same ``r0``: one
+       cycle left out in the cycle after the compare when a read follows, and
+       none when a write follows), ``fix_lat1_one_read`` (memory 8 failing
+       alone with room in the FIFO, no cycle left out) and
+       ``fix_lat1_full_pause`` (a record waiting behind a full fail log, with
+       a read and with a write and a read after the failing one: the pause
+       starts when the next read reaches compare and ends in the cycle in
+       which the record is taken after an APB pop). Every access time is
+       checked against the rule and the March simulator, and the records
+       against the simulator's.
    * - Reset from unknown state
      - ``gate_reset_x`` (every control output known after reset and every
        output against the reset tables in the cycle before the first edge,

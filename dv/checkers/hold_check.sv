@@ -1,4 +1,4 @@
-// Fault records of every controller against the failing reads of its collars, through the hold.
+// Fault records against failing reads, and the hold against the record rule, for every controller.
 `timescale 1ns / 1ps
 
 module shk_hold_check
@@ -25,9 +25,10 @@ module shk_hold_check
     input logic [NUM_CTRLS-1:0] log_head_valid
 );
 
-  // A collar has at most three failing reads without a record in the FIFO: in its record
-  // register, on the held macro output and in the arbiter. The queue is deeper, so that a
-  // lost read shows up as a wrong record rather than as an overflow.
+  // A collar has at most three failing reads without a record in the FIFO: one in its record
+  // register, one at compare behind it (the read that pauses the run, held on the macro output)
+  // and one taken in the cycle before and not yet written. The queue is deeper, so that a lost
+  // read shows up as a wrong record rather than as an overflow.
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned STORE_DEPTH = FIFO_DEPTH + 1;
@@ -90,6 +91,9 @@ module shk_hold_check
     logic [MEMS_PER_CTRL-1:0] queued;
     logic [MEMS_PER_CTRL-1:0] overflow;
     logic [MEMS_PER_CTRL-1:0] pending;
+    logic [MEMS_PER_CTRL-1:0] blocked;
+    logic [MEMS_PER_CTRL-1:0] taken_early;
+    logic [MEMS_PER_CTRL-1:0] latency2_on;
     fault_t [MEMS_PER_CTRL-1:0] expected;
     logic [SLOT_W-1:0] slot;
     int unsigned memory;  // of the record on the FIFO input
@@ -235,6 +239,35 @@ module shk_hold_check
           end
         end
       end
+
+      // RECORD RULE AT READ LATENCY 1
+      // The slot of a record taken in cycle n shows on the FIFO input in cycle n + 1, where
+      // recorded marks it, so the collar's record register and compare are followed one cycle
+      // late. A read is at compare in the cycle after it and stays there while its register is
+      // full and not taken.
+      logic read_r;  // read of latency 1 in the cycle before
+      logic comparing_r;  // a read at compare in the cycle before
+      logic compare_fails_r;
+      logic full_r;  // record register in the cycle before
+
+      assign latency2_on[j] = col_enable[M] && latency2;
+      assign blocked[j] = comparing_r && full_r && !recorded;
+      assign taken_early[j] = recorded && !full_r && !latency2;
+
+      always_ff @(posedge clk) begin
+        if (!i_rst_n) begin
+          read_r <= 1'b0;
+          comparing_r <= 1'b0;
+          compare_fails_r <= 1'b0;
+          full_r <= 1'b0;
+        end else begin
+          read_r <= read && !latency2;
+          comparing_r <= read_r || blocked[j];
+          if (read_r) compare_fails_r <= failing;
+          full_r <= (full_r && !recorded) ||
+              (comparing_r && !blocked[j] && compare_fails_r && !taken_early[j]);
+        end
+      end
     end
 
     // ACCESSES AND RECORDS
@@ -376,6 +409,52 @@ module shk_hold_check
     assert property (@(posedge clk) disable iff (!i_rst_n)
       !ctrl_busy[c] |-> !record_valid[c] && !written_r)
     else $error("controller %0d: record in flight after the run ended", c);
+
+    // The rule's pause in the cycle before, against the hold with an operation on the bus. A
+    // latency-2 collar also pauses the run as needed, so with one enabled only the rule's
+    // pauses are checked.
+    logic op_r;
+    logic hold_r;
+    logic rule_pause;
+
+    assign rule_pause = blocked != '0;
+
+    always_ff @(posedge clk) begin
+      if (!i_rst_n) begin
+        op_r   <= 1'b0;
+        hold_r <= 1'b0;
+      end else begin
+        op_r   <= mem_op[c].valid && mem_op[c].busy;
+        hold_r <= mem_hold[c];
+      end
+    end
+
+    a_rule_pauses :
+    assert property (@(posedge clk) disable iff (!i_rst_n) op_r && rule_pause |-> hold_r)
+    else
+      $error(
+          "controller %0d: slots %b had a read at compare behind a record not taken, but no hold",
+          c,
+          $sampled(
+              blocked
+          )
+      );
+
+    a_taken_after_load :
+    assert property (@(posedge clk) disable iff (!i_rst_n) taken_early == '0)
+    else
+      $error(
+          "controller %0d: slots %b had a record taken before it loaded, in the cycle of its compare",
+          c,
+          $sampled(
+              taken_early
+          )
+      );
+
+    a_hold_from_rule :
+    assert property (@(posedge clk) disable iff (!i_rst_n)
+      op_r && hold_r && latency2_on == '0 |-> rule_pause)
+    else $error("controller %0d: hold without a read at compare behind a waiting record", c);
 
     c_full_hold :
     cover property (@(posedge clk) disable iff (!i_rst_n)

@@ -16,9 +16,10 @@
 /* PAUSE AND RETENTION INTERFACE
  *
  * Pause elements (count 0) follow the timing of the specification's March run,
- * with no hold: one operation a cycle, no cycle between elements, a pause after
- * an access adds exactly D idle cycles, leading pauses count from the grant and
- * the first access of a group is in cycle G + 2 + its leading D.
+ * with no hold other than the record rule's (below) when it is on: one
+ * operation a cycle, no cycle between elements, a pause after an access adds
+ * exactly D idle cycles, leading pauses count from the grant and the first
+ * access of a group is in cycle G + 2 + its leading D.
  *
  *   march_pause_duration(code)          D of a pause element code
  *   march_refused(c)                    1 when no element 0 to last is an access element
@@ -79,7 +80,7 @@ typedef struct {
   int32_t element;
   int32_t operation;
   int64_t difference;
-  int32_t delayed; /* cycles the latency-2 rule added before this access */
+  int32_t delayed; /* cycles the record rule added before this access */
 } march_access_t;
 
 /* Fail entry, as the 128-bit packing gives it in four 32-bit words */
@@ -110,7 +111,7 @@ typedef struct {
   int entry_count;
   int entry_capacity;
   int retention_reads;
-  int latency2; /* the collar reads with latency 2, and holds after a failing read */
+  int latency2; /* the collar reads with latency 2 */
 } march_memory_t;
 
 typedef struct {
@@ -142,11 +143,33 @@ static int seen_count[MARCH_MEMS];
 static int seen_capacity[MARCH_MEMS];
 static int use_seen;
 
-/* With use_latency2 set, a collar of read latency 2 whose failing read in
- * cycle t is followed by its next read in cycle t + 1 leaves cycle t + 2
- * without an operation, as the specification's fault records section states.
- * A pause after the read in t + 1 runs through that cycle. */
-static int use_latency2;
+/* RECORD RULE
+ * With use_record_rule set, the run pauses as the specification's fault
+ * records section states, with a FIFO that always has room. Every collar
+ * keeps one record in a register, and the controller takes one register a
+ * cycle, round-robin over the group's members from the one after the last
+ * taken. A latency-1 read is at compare in the cycle after it, and stays at
+ * compare while its record register is full and not taken, which pauses the
+ * run. The specification's wording leaves open whether a read whose record
+ * loaded in a pause that another collar caused is still at compare after
+ * it. Here it is not, because its compare has ended.
+ *
+ * A latency-2 collar whose failing read in cycle t is followed by its next
+ * read in cycle t + 1 leaves cycle t + 2 without an operation. The
+ * specification only says that a latency-2 record waiting behind another
+ * pauses the run as needed, and here it waits at compare as a latency-1 read
+ * does. */
+static int use_record_rule;
+
+typedef struct {
+  int full;          /* record register */
+  int at_compare;    /* latency 1: a read at compare */
+  int compare_fails;
+  int in_macro;      /* latency 2: a read of the last cycle */
+  int macro_fails;
+  int due;           /* latency 2: a read of two cycles ago, at compare */
+  int due_fails;
+} march_collar_t;
 
 /* GEOMETRY */
 static int mux_of(const march_memory_t *memory) { return 1 << memory->col_bits; }
@@ -528,6 +551,74 @@ static int32_t fault_record(int slot, int row, uint64_t difference) {
   return (int32_t)((count > 2 ? 1 : 0) | (last << 1) | (first << 7) | (row << 13) | (slot << 24));
 }
 
+/* RECORD REGISTERS */
+static int collars_busy(const march_collar_t *collars, int count) {
+  for (int i = 0; i < count; i++)
+    if (collars[i].full || collars[i].at_compare || collars[i].in_macro || collars[i].due) return 1;
+  return 0;
+}
+
+/* Takes a record for this cycle and returns 1 when no operation issues in it */
+static int record_pause(march_memory_t *const *members, const march_collar_t *collars, int count,
+                        int *turn, int *taken) {
+  int pause = 0;
+  *taken = -1;
+  for (int k = 0; k < count; k++) {
+    int i = (*turn + k) % count;
+    if (!collars[i].full) continue;
+    *taken = i;
+    *turn = (i + 1) % count;
+    break;
+  }
+  for (int i = 0; i < count; i++) {
+    const march_collar_t *collar = &collars[i];
+    int waiting = collar->full && *taken != i;
+    if (!members[i]->latency2) {
+      if (collar->at_compare && waiting) pause = 1;
+    } else {
+      if (collar->due && waiting) pause = 1;
+      if (collar->due && collar->due_fails && collar->in_macro) pause = 1;
+    }
+  }
+  return pause;
+}
+
+/* End of a cycle: the taken register empties, compares that find their
+ * register free end and load a failing read's record, and the reads issued in
+ * the cycle (none in a pause) enter the pipeline. */
+static void record_advance(march_memory_t *const *members, march_collar_t *collars, int count,
+                           int taken, const int *reads, const int *fails) {
+  for (int i = 0; i < count; i++) {
+    march_collar_t *collar = &collars[i];
+    int read = reads && reads[i];
+    if (taken == i) collar->full = 0;
+    if (!members[i]->latency2) {
+      if (collar->at_compare && !collar->full) {
+        collar->full = collar->compare_fails;
+        collar->at_compare = 0;
+      }
+      if (read) {
+        collar->at_compare = 1;
+        collar->compare_fails = fails[i];
+      }
+      continue;
+    }
+    if (collar->due && !collar->full) {
+      collar->full = collar->due_fails;
+      collar->due = 0;
+    }
+    if (!collar->due && collar->in_macro) {
+      collar->due = 1;
+      collar->due_fails = collar->macro_fails;
+      collar->in_macro = 0;
+    }
+    if (read) {
+      collar->in_macro = 1;
+      collar->macro_fails = fails[i];
+    }
+  }
+}
+
 /* Returns the number of groups run, or -1 for a reserved operation count */
 int march_run(int controller) {
   march_controller_t *control;
@@ -571,9 +662,10 @@ int march_run(int controller) {
     int depth;
     int step = 0;
     int64_t next = 2; /* cycle of the next operation, from the grant */
-    int failed[MARCH_SLOTS] = {0}; /* a latency-2 member failed the read of the last step */
-    int lat2_hold = 0;             /* no operation issues in the cycle after this step */
+    march_collar_t collars[MARCH_SLOTS];
+    int turn = 0; /* member the round-robin tries first */
 
+    memset(collars, 0, sizeof(collars));
     for (int s = 0; s < MARCH_SLOTS; s++) {
       march_memory_t *memory = &memories[controller * MARCH_SLOTS + s];
       if (!memory->enable || memory->group != g || !memory->cells) continue;
@@ -594,11 +686,15 @@ int march_run(int controller) {
       int down = value & 1;
       int count = (value >> 1) & 7;
       if (count == 0) {
-        /* a pause runs through the hold */
-        lat2_hold = 0;
-        memset(failed, 0, sizeof(failed));
-        next += march_pause_duration(value);
-        control->pause[g] += march_pause_duration(value);
+        /* The records in flight drain during the pause, which no hold stops. */
+        int64_t duration = march_pause_duration(value);
+        for (int64_t c = 0; c < duration && collars_busy(collars, member_count); c++) {
+          int taken;
+          (void)record_pause(members, collars, member_count, &turn, &taken);
+          record_advance(members, collars, member_count, taken, NULL, NULL);
+        }
+        next += duration;
+        control->pause[g] += duration;
         continue;
       }
       for (int position = 0; position < depth; position++) {
@@ -618,13 +714,18 @@ int march_run(int controller) {
           int op = (value >> (2 * k + 4)) & 3;
           int write = op & 1;
           int inverted = (op >> 1) & 1;
-          int hold_after = 0;
-          int delayed = lat2_hold;
-          if (lat2_hold) {
+          int delayed = 0;
+          int taken = -1;
+          int reads[MARCH_SLOTS] = {0};
+          int fails[MARCH_SLOTS] = {0};
+
+          /* pauses of the record rule */
+          while (use_record_rule && record_pause(members, collars, member_count, &turn, &taken)) {
+            record_advance(members, collars, member_count, taken, NULL, NULL);
             next++;
-            lat2_hold = 0;
-            memset(failed, 0, sizeof(failed));
+            delayed++;
           }
+
           march_now = next;
           if (control->first[g] < 0) control->first[g] = next;
           control->last_access[g] = next;
@@ -642,9 +743,10 @@ int march_run(int controller) {
               word_write(memory, addr, expected);
             } else {
               uint64_t difference = word_read(memory, addr) ^ expected;
-              if (failed[i]) hold_after = 1;
               access = add_access(memory, addr, 0, 0, step);
               access->difference = (int64_t)difference;
+              reads[i] = 1;
+              fails[i] = difference != 0;
               if (difference) {
                 add_record(memory, fault_record(slots[i], row, difference));
                 add_entry(memory, controller, slots[i], e, k, row, column, difference);
@@ -657,14 +759,7 @@ int march_run(int controller) {
             access->time = next;
             march_now = next;
           }
-          for (int i = 0; i < member_count; i++) {
-            const march_access_t *last = members[i]->access_count > 0
-                                             ? &members[i]->accesses[members[i]->access_count - 1]
-                                             : NULL;
-            failed[i] = use_latency2 && members[i]->latency2 && last && last->step == step &&
-                        !last->write && last->difference != 0;
-          }
-          if (use_latency2 && hold_after) lat2_hold = 1;
+          if (use_record_rule) record_advance(members, collars, member_count, taken, reads, fails);
           step++;
           next++;
         }
@@ -830,12 +925,12 @@ int march_run_seen(int controller) {
   return groups;
 }
 
-/* LATENCY-2 HOLD */
+/* RECORD RULE */
 void march_set_latency2(int mem, int on) {
   if (valid_memory(mem)) memories[mem].latency2 = on & 1;
 }
 
-void march_latency2_rule(int on) { use_latency2 = on & 1; }
+void march_record_rule(int on) { use_record_rule = on & 1; }
 
 int march_access_delayed(int mem, int index) {
   const march_access_t *access = access_at(mem, index);

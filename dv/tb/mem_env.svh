@@ -43,6 +43,9 @@ import "DPI-C" function int march_add_retention(input int mem, input int row, in
                                                 input int value, input longint cycles);
 import "DPI-C" function longint march_longest_gap(input int mem, input int addr);
 import "DPI-C" function int march_retention_found(input int mem);
+import "DPI-C" function void march_set_latency2(input int mem, input int on);
+import "DPI-C" function void march_record_rule(input int on);
+import "DPI-C" function int march_access_delayed(input int mem, input int index);
 
 // FAULT KINDS
 localparam int FAULT_STUCK = 0;

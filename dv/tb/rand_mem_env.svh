@@ -359,10 +359,6 @@ function automatic void rand_mem_draw(inout rand_ctx_t ctx); /*verilator no_inli
            rm_repair_end, ctx.mem_cycles);
 endfunction
 
-import "DPI-C" function void march_set_latency2(input int mem, input int on);
-import "DPI-C" function void march_latency2_rule(input int on);
-import "DPI-C" function int march_access_delayed(input int mem, input int index);
-
 // PREPARE
 // Memory models and faults, the March simulator's prediction, the analysis
 // model's records and the diagnosis writer.
@@ -410,7 +406,7 @@ task automatic rand_mem_prepare(); /*verilator no_inline_task*/
 
   // models of the memories, from the fuse content the last load gave
   march_reset();
-  march_latency2_rule(1);
+  march_record_rule(1);
   fuse_model_table(int'(REPAIR_DEFAULT_TABLE));
   repair_model_reset();
   repair_expect_load();
@@ -466,9 +462,9 @@ task automatic rand_mem_prepare(); /*verilator no_inline_task*/
                  march_retention_found(m));
     end
     // Holds come from a full FIFO, from failing reads of several memories and
-    // from diagnosis, so without them the access times are the stated ones,
-    // with the cycle that a failing read of a latency-2 collar leaves out
-    // when a read follows it.
+    // from diagnosis. Without them a record is taken in the cycle after its
+    // compare, so the access times are the stated ones, with the cycle that a
+    // failing read of a latency-2 collar leaves out when a read follows it.
     rm_timed[c] = failing == 0 || (failing == 1 && !rm_log_only[c] && !rm_diag_mask[c]);
     $display("controller %0d: %0d records expected, %0d memories failing, %s, times %s", c,
              rm_records[c], failing, rm_log_only[c] ? "log only" : "analysis",
@@ -916,8 +912,9 @@ endfunction
 
 // Where the run may hold, the gaps between a memory's accesses never shrink
 // below the stated ones without holds, and before the controller's first
-// failing read they are the stated ones. The cycle after a latency-2 failing
-// read counts as a hold here, because other holds can move the read after it.
+// failing read they are the stated ones. The pauses that the record rule gives
+// with a FIFO that has room count as holds here, because other holds can move
+// the reads around them.
 function automatic int rm_check_gaps(int c); /*verilator no_inline_task*/
   int first_group = 8;
   longint first_time = 0;

@@ -259,11 +259,213 @@ task automatic test_fix_lat2_fail_pause(); /*verilator no_inline_task*/
   fix_fail_pause(8, 1'b1);
 endtask
 
+// PAUSE BEHIND A RECORD REGISTER AT READ LATENCY 1
+// Every collar keeps the record of one failing read in a register, and a
+// latency-1 read at compare while its collar's register is full and not taken
+// pauses the run (Memory test, Fault records). Memories 8 and 9 of controller
+// 1 run in one group with latency2 clear and the microcode of fix_fail_pause.
+// When both fail the r0 of address 6, one record is taken in the cycle after
+// the compare and the other waits one more cycle. With r0 alone the read of
+// address 7 is then at compare, so the read of address 8 comes a cycle late.
+// With r0,w0 no read is at compare and no cycle is lost, as with one failing
+// memory. Times are checked against the rule and against the March simulator.
+longint fix_moves[$];  // cycles in which controller 1 moves a record into its FIFO
+bit fix_moves_on = 1'b0;
+
+`ifndef GATE_NETLIST
+always @(posedge clk) begin : fix_move_trace
+  if (fix_moves_on && u_dut.u_hold_check.record_valid[1] === 1'b1) fix_moves.push_back(bus_cycle);
+end
+`endif
+
+// Bus cycle of access index of memory m, which the memory model logs one later
+function automatic longint fix_cycle(int m, int index); /*verilator no_inline_task*/
+  return mem_access_cycle(m, index) - 1;
+endfunction
+
+// Every access of memory m follows the one before it by one cycle, and access
+// late by gap cycles
+task automatic fix_check_gaps(input int m, input int late,
+                              input longint gap); /*verilator no_inline_task*/
+  for (int i = 1; i < mem_log_length(m); i++) begin
+    longint expected = (i == late) ? gap : 1;
+    longint seen = fix_cycle(m, i) - fix_cycle(m, i - 1);
+    if (seen != expected) begin
+      tb_error($sformatf("memory %0d access %0d in cycle %0d, %0d after the one before, %s %0d",
+                         m, i, fix_cycle(m, i), seen, "expected", expected));
+    end
+  end
+endtask
+
+// Access times of memory m against the March simulator's, from access late on
+// later by extra cycles, which the simulator's FIFO with room cannot give
+task automatic fix_check_model(input int m, input int late,
+                               input longint extra); /*verilator no_inline_task*/
+  int errors = 0;
+  if (mem_log_length(m) != march_access_count(m)) return;
+  for (int i = 1; i < mem_log_length(m); i++) begin
+    longint seen = fix_cycle(m, i) - fix_cycle(m, 0);
+    longint expected = march_access_time(m, i) - march_access_time(m, 0) +
+        ((late >= 0 && i >= late) ? extra : 0);
+    if (seen != expected && errors++ < 4) begin
+      tb_error($sformatf("memory %0d access %0d in cycle %0d after the first, %s %0d", m, i,
+                         seen, "the March simulator gives", expected));
+    end
+  end
+endtask
+
+function automatic string fix_moves_text(); /*verilator no_inline_task*/
+  string text = "";
+  foreach (fix_moves[i]) text = {text, $sformatf(" %0d", fix_moves[i])};
+  return text;
+endfunction
+
+// late is the access that comes a cycle late, -1 for none
+task automatic fix_lat1_pause(input int failing[$], input bit read_next,
+                              input int late); /*verilator no_inline_task*/
+  int memories[2] = '{8, 9};
+  int size;
+  int ops = read_next ? 1 : 2;
+
+  mem_init();
+  march_record_rule(1);
+  foreach (memories[k]) plan_enable[memories[k]] = 1'b1;
+  plan_element[1][0] = element_value(1'b0, '{OP_W0});
+  if (read_next) plan_element[1][1] = element_value(1'b0, '{OP_R0});
+  else plan_element[1][1] = element_value(1'b0, '{OP_R0, OP_W0});
+  plan_last[1] = 1;
+  foreach (failing[k]) mem_fault(failing[k], FAULT_STUCK, FIX_FAIL_ROW, 0, 1);
+  mem_configure(1);
+  fix_moves.delete();
+  fix_moves_on = 1'b1;
+  mem_run(1, 1'b0);
+  fix_moves_on = 1'b0;
+
+  $display("failing read of address %0d in cycle %0d, records moved in cycles%s", FIX_FAIL_ADDR,
+           fix_cycle(8, FIX_WORDS + ops * FIX_FAIL_ADDR), fix_moves_text());
+  foreach (memories[k]) begin
+    mem_model_log_size(memories[k], size);
+    if (size != FIX_WORDS * (1 + ops)) begin
+      tb_error($sformatf("memory %0d: %0d accesses, expected %0d", memories[k], size,
+                         FIX_WORDS * (1 + ops)));
+      continue;
+    end
+    fix_check_gaps(memories[k], late, 2);
+    fix_check_model(memories[k], -1, 0);
+  end
+endtask
+
+task automatic test_fix_lat1_pair_read(); /*verilator no_inline_task*/
+  $display("failing read of memories 8 and 9 followed by a read");
+  fix_lat1_pause('{8, 9}, 1'b1, FIX_WORDS + FIX_FAIL_ADDR + 2);
+endtask
+
+task automatic test_fix_lat1_pair_write(); /*verilator no_inline_task*/
+  $display("failing read of memories 8 and 9 followed by a write");
+  fix_lat1_pause('{8, 9}, 1'b0, -1);
+endtask
+
+task automatic test_fix_lat1_one_read(); /*verilator no_inline_task*/
+  $display("failing read of memory 8 alone followed by a read");
+  fix_lat1_pause('{8}, 1'b1, -1);
+endtask
+
+// PAUSE BEHIND A FULL FIFO AT READ LATENCY 1
+// Memory 8 alone, with the FIFO as a fail log that nothing pops at first. The
+// r0 of addresses 0 to FIFO_DEPTH - 1 fill the FIFO, and the r0 of address 16
+// fails while it is full, so its record waits in the collar's register. The
+// run pauses from the first cycle in which a read of the collar is at compare
+// behind it, which is the cycle after the next read, and the reads before that
+// pass. Long after, one record is popped over APB, and the operation due in
+// the first pause cycle issues in the cycle in which the controller takes the
+// waiting record.
+localparam int FIX_FULL_ADDR = 16;
+localparam int FIX_FULL_WAIT = 300;
+
+task automatic fix_lat1_full(input bit read_next); /*verilator no_inline_task*/
+  int ops = read_next ? 1 : 2;
+  int failing = FIX_WORDS + ops * FIX_FULL_ADDR;  // access index of the failing read
+  int waiting = failing + ops;  // the read at compare behind the waiting record
+  int resumed = waiting + 1;  // the operation due in the first pause cycle
+  int size;
+  logic [31:0] head;
+  longint pop_cycle;
+  longint take = -1;
+  longint moves_before;
+
+  mem_init();
+  march_record_rule(1);
+  plan_enable[8] = 1'b1;
+  plan_element[1][0] = element_value(1'b0, '{OP_W0});
+  if (read_next) plan_element[1][1] = element_value(1'b0, '{OP_R0});
+  else plan_element[1][1] = element_value(1'b0, '{OP_R0, OP_W0});
+  plan_last[1] = 1;
+  for (int a = 0; a < FIFO_DEPTH; a++) mem_fault(8, FAULT_STUCK, a >> 1, a & 1, 1);
+  mem_fault(8, FAULT_STUCK, FIX_FULL_ADDR >> 1, FIX_FULL_ADDR & 1, 1);
+  mem_configure(1);
+  fix_moves.delete();
+  fix_moves_on = 1'b1;
+  mem_start(1);
+  wait_cycles(FIX_FULL_WAIT);
+
+  // paused with a full FIFO
+  mem_model_log_size(8, size);
+  moves_before = fix_moves.size();
+  reg_read("FAILLOG_HEAD", head, 1);
+  if (size != resumed || reg_get(head, "FAILLOG_HEAD.valid") != 1 ||
+      int'(reg_get(head, "FAILLOG_HEAD.count")) != FIFO_DEPTH || moves_before != FIFO_DEPTH) begin
+    tb_error($sformatf("before the pop: %0d accesses, FAILLOG_HEAD[1] %h, %0d records moved, %s",
+                       size, head, moves_before,
+                       $sformatf("expected %0d accesses and %0d records", resumed, FIFO_DEPTH)));
+  end
+  got_records[8].push_back(int'(reg_get(head, "FAILLOG_HEAD.record")));
+  reg_write("FAILLOG_POP", reg_put("FAILLOG_POP.pop", 1), 1);
+  pop_cycle = apb_done_cycle;
+  mem_drain(1);
+  fix_moves_on = 1'b0;
+  mem_check_run(1, 1'b0);
+
+  foreach (fix_moves[i]) begin
+    if (fix_moves[i] > pop_cycle) begin
+      take = fix_moves[i];
+      break;
+    end
+  end
+  $display("failing read in cycle %0d, pop in cycle %0d, records moved in cycles%s",
+           size > failing ? fix_cycle(8, failing) : -1, pop_cycle, fix_moves_text());
+  mem_model_log_size(8, size);
+  if (size != FIX_WORDS * (1 + ops)) begin
+    tb_error($sformatf("memory 8: %0d accesses, expected %0d", size, FIX_WORDS * (1 + ops)));
+    return;
+  end
+  if (take < 0) begin
+    tb_error("no record moved after the pop");
+    return;
+  end
+  if (fix_cycle(8, resumed) != take) begin
+    tb_error($sformatf("the run goes on in cycle %0d, the waiting record is taken in cycle %0d",
+                       fix_cycle(8, resumed), take));
+  end
+  fix_check_gaps(8, resumed, take - fix_cycle(8, waiting));
+  fix_check_model(8, resumed, take - fix_cycle(8, waiting) - 1);
+endtask
+
+task automatic test_fix_lat1_full_pause(); /*verilator no_inline_task*/
+  $display("failing read behind a full FIFO followed by reads");
+  fix_lat1_full(1'b1);
+  $display("failing read behind a full FIFO followed by a write and a read");
+  fix_lat1_full(1'b0);
+endtask
+
 task automatic run_fix_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "fix_reset_one_cycle": test_fix_reset_one_cycle();
     "fix_lat2_fail_pause": test_fix_lat2_fail_pause();
+    "fix_lat1_pair_read": test_fix_lat1_pair_read();
+    "fix_lat1_pair_write": test_fix_lat1_pair_write();
+    "fix_lat1_one_read": test_fix_lat1_one_read();
+    "fix_lat1_full_pause": test_fix_lat1_full_pause();
     "fix_power_up_one_cycle": test_fix_power_up_one_cycle();
     default: found = 1'b0;
   endcase

@@ -167,6 +167,7 @@ endtask
 // Empties every memory, resets the plan to March C- and the simulator to match
 task automatic do_init(); /*verilator no_inline_task*/
   march_reset();
+  march_record_rule(0);
   for (int m = 0; m < MEMORIES; m++) begin
     if (march_set_memory(m, spec_row_bits(m), mem_col_bits(m), mem_width(m)) != 0) begin
       tb_error($sformatf("March simulator refused memory %0d", m));
@@ -239,6 +240,7 @@ task automatic do_configure(input int c); /*verilator no_inline_task*/
   for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
     int m = SLOTS_PER_CONTROLLER * c + j;
     march_set_collar(m, int'(plan_enable[m]), plan_group[m]);
+    march_set_latency2(m, int'(plan_latency2[m]));
     mem_model_latency(m, plan_latency2[m] ? 2 : 1);
   end
 endtask
@@ -731,7 +733,9 @@ endtask
 
 // Two collars fail in the same cycles while the FIFO is full, one of them with
 // a stuck I/O, and the last element reads back to back after a direction change.
-// A run without faults gives the gaps that are not pauses.
+// The last two reads of the element before the change fail, so that a record
+// still waits when the last one reaches compare, and the pause that follows
+// spans the change. A run without faults gives the gaps that are not pauses.
 task automatic test_hold(input int latency); /*verilator no_inline_task*/
   int base = latency == 2 ? 12 : 8;
   int pauses;
@@ -754,6 +758,7 @@ task automatic test_hold(input int latency); /*verilator no_inline_task*/
     mem_fault(m, FAULT_STUCK, 15, 15, 1);
     mem_fault(m, FAULT_STUCK, 15, 3, 1);
     mem_fault(m, FAULT_STUCK, 15, 5, 1);
+    mem_fault(m, FAULT_STUCK, 15, 8, 1);
   end
   mem_fault(base + 1, FAULT_IO, 0, 2, 0);
   mem_configure(1);
