@@ -229,6 +229,35 @@ Found in verification
      - ``net_compare_split`` (a gap at every word of a crossing field, one
        and two compare-off nodes, compare on, ``COMPARE_EN`` = 0), the node
        proof with its cover run
+   * - V4
+     - medium
+     - A CAPTURE that met the previous acknowledge still high (the
+       acknowledge first seen in cycle ``c - 1`` or ``c``) left
+       ``o_core_scan_en`` high from ``c + 2`` until the delayed request
+       rose, because scan enable was cleared only by the request's rise.
+       The stream model allowed either value there, so no test saw it.
+     - Scan enable is cleared whenever a capture is armed, and an assertion
+       holds it low in the cycle after. The stream model predicts it low
+       from ``c + 2``, the request after an acknowledge that falls in
+       ``c + 1`` or ``c + 2``, and an open handshake at END.
+     - ``net_capture_ack_high`` and ``net_capture_late`` (both fail on the
+       block before the fix), ``net_capture_end_open``
+   * - V5
+     - high
+     - The memory ports were constrained with a 1024 x 64 macro's access
+       time and no enable setup. The default table's 16K x 64 and 4K x 64
+       memories need the 8192 x 32 and 2048 x 64 macros, whose data comes
+       1.6 to 2.1 ns later, and their enables need about 1 ns of setup. The
+       hold path from the read data through compare and the record arbiter
+       to the memory enables then missed the clock at the slow corner.
+     - Every collar keeps the record of one failing read in a register, and
+       a latency-1 collar pauses from registers only, so no path runs from
+       the read data to the enables. The SDC and the specification give each
+       controller's access time and each pin class's setup and hold.
+     - ``make synth`` and ``make pnr`` (read data and enable paths, no path
+       between them), ``fix_lat1_pair_read``, ``fix_lat1_pair_write``,
+       ``fix_lat1_one_read``, ``fix_lat1_full_pause``, the hold proof with
+       its model of the pause rule
 
 Analysis storage change
 -----------------------
