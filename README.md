@@ -9,10 +9,22 @@ device's key. Failing memory reads can be uploaded for diagnosis, a power
 budget schedules the concurrent BIST runs, and the bus splits into two
 segments that stream side by side. It targets IHP SG13G2.
 
-This is release 1.5. The analysis engines' candidate stores, the fault FIFOs
-and the sequencer's word buffers now keep their bits in latches behind clock
-gates rather than in flip-flops, which takes the logic area after layout from
-1.598 mm² to 1.464 mm² with nothing changed at the ports. A random test now
+This is release 1.5.1, release 1.5 with two corrections. The memory ports
+are now timed for the SRAM macros that the default table needs, whose read
+data arrives up to 10.0 ns after the clock edge, and the specification states
+the access time, setup and hold that the block requires of each memory. To
+meet them, every collar keeps the record of a failing read in a register and
+pauses its controller from registers, so no path runs from the read data to
+the memory enables any more. That changes when a read-latency-1 collar pauses
+the March (never the sequence of accesses) and adds 0.105 mm² of logic area
+after layout, which is now over the 1.54 mm² aim (see Known issues). A node's
+scan enable now falls in the second cycle of a capture that meets the
+previous acknowledge still high, as the specification always said.
+
+Release 1.5 moved the analysis engines' candidate stores, the fault FIFOs
+and the sequencer's word buffers into latches behind clock gates, which took
+the logic area after layout from 1.598 mm² to 1.464 mm² with nothing changed
+at the ports. A random test now
 draws a whole-block scenario from each seed and runs every unit at once. The
 faults it found were in assertions and in places where the specification was
 silent, so the specification now allows a reset of one cycle, names the hold
@@ -93,7 +105,9 @@ test per group also under Verilator.
   in the status segment and `BIST_STATUS`, and a microcode with no access
   element up to `last` is refused. Collars with the test mux, read
   latency 1 and 2, compare, and hold on a full fault FIFO with nothing lost or
-  repeated. The arbitrated failing read is registered before the fail encoder.
+  repeated. Every collar keeps a failing read's record in a register, and a
+  read-latency-1 collar pauses the March from registers only, so no path runs
+  from the read data to the memory enables. The arbitrated failing read is registered before the fail encoder.
 - **Redundancy analysis.** One engine per controller takes a record per cycle,
   back-to-back records of one memory included, and keeps six candidate
   repairs per memory in a latch register file read in the update stage. It
@@ -191,22 +205,22 @@ test per group also under Verilator.
 
 | Figure | Result | Target | Make target |
 | --- | --- | --- | --- |
-| Node, 16 channels | 1,866 cells (1,871 in release 1.4) | at most 2,500 | `make synth` |
-| Collar, 16K x 64 | 394 cells (387) | at most 600 | `make synth` |
-| Collar, 4K x 64 | 379 cells (391) | at most 600 | `make synth` |
-| Collar, 1K x 32 | 265 cells (264) | at most 600 | `make synth` |
-| Whole block, synthesis | 69,208 cells and 1.194 mm² (71,713 cells and 1.333 mm² in release 1.4), clock met by 0.04 ns (synthesis estimate, slow corner) | 64 MHz | `make synth` |
-| Analysis engine, synthesis | 6,303 cells and 0.109 mm² for the largest of the three (7,154 cells and 0.150 mm² in release 1.4), its 1,872-bit store in latches | smaller than release 1.4 | `make synth` |
-| Clock gates and latches, synthesis | 1,364 gates of synthesis in front of 6,529 of the 10,041 registers, at most 8 behind one gate, 428 gates of the latch arrays in front of 6,524 of the 6,526 latches, at most 16 behind one, and 4,995 of the 6,027 registers with a reset behind a gate that the reset opens | every reset register reset with its gate open | `make synth` |
-| Timing margin | the same design still meets a 14.06 ns clock (90 % of the period), by 0.09 ns | 10 % of the period on every path | `make synth` |
-| Paths before repair (ideal clock, wires by fan-out) | worst path 1.523 ns (the registers' written count to `o_axi_awaddr`), hold loop 2.046 ns, worst path through the TAP 2.436 ns (TDO latch to `o_tdo`), from a latch array's word through the update back to a register 7.615 ns | every path meets the clock | `make synth` |
-| Whole block, layout | every net routed (97,409), no router DRC violation, worst setup slack 0.420 ns (slow corner) and 1.983 ns (fast), worst hold slack 0.222 ns (slow) and 0.094 ns (fast), no warning from the timer's constraint checks (no unconstrained end point, latch pins included) | no negative slack at 64 MHz, slow and fast corners | `make pnr` |
-| Logic area, layout | 93,958 cells and 1.464 mm² of logic cells, 8.4 % less area than release 1.4's 96,307 cells and 1.598 mm², and 22.6 % less than release 1.2's 1.89 mm² | at most 1.54 mm² | `make pnr` |
-| Hold repair, layout | 7,824 delay cells (0.127 mm²) and 3,163 hold buffers (0.023 mm²), none of them for a latch, against 20,989 delay cells (0.32 mm²) in release 1.2 | within the hold budget below | `make pnr` |
-| Clock gates, layout | all 1,364 gates kept unchanged, enable checks met by 2.914 ns (setup) and 0.480 ns (hold) at the slow corner, 6.031 ns and 0.222 ns at the fast one | no negative slack | `make pnr` |
-| Latch arrays, layout | 6,526 latches, every pin timed. Write register into the open latches: 0.568 ns borrowed of 7.589 ns (slow), 0.381 of 7.726 ns (fast), hold 8.064 ns and 7.858 ns. Read through the latches into the 842 write registers: setup 8.955 ns (slow) and 12.785 ns (fast), hold 0.660 ns and 0.214 ns | no negative slack, no unconstrained latch pin, no added exception | `make pnr` |
-| Hold loop, layout | setup 0.450 ns and hold 5.595 ns (slow corner), setup 4.942 ns and hold 3.323 ns (fast) | no negative slack | `make pnr` |
-| Routed netlist equal to the RTL | equivalent, in two proofs (synthesized netlist to RTL in 37 s with synthesis's hints for its 1,364 gates and the 6,526 latches compared as state, routed to synthesized netlist in 4 s) | equivalent, no undecided result | `make equiv` |
+| Node, 16 channels | 1,879 cells (1,866 in release 1.5) | at most 2,500 | `make synth` |
+| Collar, 16K x 64 | 471 cells (394 in release 1.5), with its 75-bit record register | at most 600 | `make synth` |
+| Collar, 4K x 64 | 458 cells (379) | at most 600 | `make synth` |
+| Collar, 1K x 32 | 318 cells (265) | at most 600 | `make synth` |
+| Whole block, synthesis | 71,185 cells and 1.286 mm² (69,208 cells and 1.194 mm² in release 1.5, 71,713 cells and 1.333 mm² in release 1.4), clock met by 0.18 ns (synthesis estimate, slow corner) | 64 MHz | `make synth` |
+| Analysis engine, synthesis | 6,231 cells and 0.109 mm² for the largest of the three (7,154 cells and 0.150 mm² in release 1.4), its 1,872-bit store in latches | smaller than release 1.4 | `make synth` |
+| Clock gates and latches, synthesis | 1,612 gates of synthesis in front of 8,265 of the 11,801 registers, at most 8 behind one gate, 428 gates of the latch arrays in front of 6,524 of the 6,526 latches, at most 16 behind one, and 4,995 of the 6,051 registers with a reset behind a gate that the reset opens | every reset register reset with its gate open | `make synth` |
+| Timing margin | the same design still meets a 14.06 ns clock (90 % of the period), by 0.04 ns | 10 % of the period on every path | `make synth` |
+| Paths before repair (ideal clock, wires by fan-out) | worst path 1.465 ns (the registers' written count to `o_axi_awaddr`), from the read data 3.634 ns (into a collar's fail flag), into the memory enables 6.332 ns, no path from the read data to the enables, worst path through the TAP 2.436 ns (TDO latch to `o_tdo`), from a latch array's word through the update back to a register 7.481 ns | every path meets the clock, no path from `i_mem_rdata` to `o_mem_ce` or `o_mem_we` | `make synth` |
+| Whole block, layout | with the memory ports constrained by the default table's macros, every net routed (99,947), no router DRC violation, worst setup slack 0.929 ns (slow corner) and 2.182 ns (fast), worst hold slack 0.276 ns (slow) and 0.090 ns (fast), no warning from the timer's constraint checks (no unconstrained end point, latch pins included) | no negative slack at 64 MHz, slow and fast corners | `make pnr` |
+| Logic area, layout | 96,496 cells and 1.569 mm² of logic cells, over the aim (release 1.5: 93,958 cells and 1.464 mm², release 1.4: 96,307 cells and 1.598 mm²). `make pnr` fails on this line alone | at most 1.54 mm² | `make pnr` |
+| Hold repair, layout | 9,295 delay cells (0.150 mm²) and 2,054 hold buffers (0.015 mm²), none of them for a latch, against 20,989 delay cells (0.32 mm²) in release 1.2 | within the hold budget below | `make pnr` |
+| Clock gates, layout | all 1,612 gates kept unchanged, enable checks met by 4.103 ns (setup) and 0.470 ns (hold) at the slow corner, 8.532 ns and 0.197 ns at the fast one | no negative slack | `make pnr` |
+| Latch arrays, layout | 6,526 latches, every pin timed. Write register into the open latches: 0.604 ns borrowed of 7.603 ns (slow), 0.383 of 7.729 ns (fast), hold 8.011 ns and 7.846 ns. Read through the latches into the 842 write registers: setup 8.905 ns (slow) and 12.731 ns (fast), hold 0.640 ns and 0.205 ns | no negative slack, no unconstrained latch pin, no added exception | `make pnr` |
+| Memory ports, layout | from the read data: setup 3.741 ns and hold 1.430 ns (slow corner), 4.780 ns and 2.018 ns (fast). Into the enables: setup 2.849 ns and hold 1.037 ns (slow), 9.416 ns and 0.176 ns (fast). No path from the read data to the enables at either corner | no negative slack with the specification's memory timing, no such path | `make pnr` |
+| Routed netlist equal to the RTL | equivalent, in two proofs (synthesized netlist to RTL in 25 s with synthesis's hints for its 1,612 gates and the 6,526 latches compared as state, routed to synthesized netlist in 4 s) | equivalent, no undecided result | `make equiv` |
 | Netlist in the simulator | `fuse_repair_flow` (seed 13), `lbist_gate`, `auth_gate`, `fbm_default_table`, `sched_bringup`, `seg_pins_two_sets`, `gate_gated_shift`, `gate_reset_traffic` and `gate_reset_x` pass on the synthesized netlist with its clock gates and latch arrays and on the routed netlist (`NETLIST=` the layout's), default table | one top-level test through every unit, an unlock, a logic BIST run, a diagnosed March, a scheduled test, a parallel-mode test, the setup network and repair chain shifted through gated segments, a reset in mid-traffic, every output at the specification's reset values from x | `make gate` |
 | Logic BIST run time | equal to the specification's formula `2 + (N + 1) L + sum(2 + w_k + d_k)` in every run, 7 cycles for L = 1, N = 1 and an acknowledge after one cycle, up to 48 in the longer runs | the formula | `make test` (`lbist_timing`) |
 | Logic BIST signatures | equal to the C model's on every core, over four seeds and L equal to, shorter and longer than the chains | the C model | `make test` (`lbist_signatures`, `lbist_inject`) |
@@ -220,12 +234,14 @@ test per group also under Verilator.
 | Program time, OTP latency 8 | 5,613 cycles in the specification's worst case on the default table with ready low 4 cycles after each program (bound 5,641), 5,297 with ready kept high (bound 5,321), and 4,869 in the same case on the small table (bound 4,897) | the specification's bound | `make test-default-table`, `make test` (`fuse_program_time_worst`) |
 | Outputs at each reset | every output equal to the specification's table in every cycle of `i_rst_n` in a fuse load, a March with a PLAY and a TAP scan and with write responses held, and of `i_trst_n` mid-scan, with an access on every port from cycle 0 | the table | `make test` (`reset_sys`, `reset_trst`) |
 | Capture response limit, six-core stream | no overrun at 7 cycles, overrun at 8 | 7 cycles | `make test` (`net_capture_limit`, `net_capture_late`) |
+| Capture under a still-high acknowledge | scan enable low from cycle `c + 2`, the request one cycle after the acknowledge is first seen low but not before `c + 2`, `overrun` set, with the acknowledge first seen one cycle before the CAPTURE and in its cycle, and falling up to 12 cycles later | the specification's rule | `make test` (`net_capture_ack_high`, `net_capture_end_open`) |
+| Pause behind a record register, read latency 1 | one cycle left out when two collars fail the same read and a read follows, none when a write follows or the record is taken in the next cycle, and a pause that starts when the next read reaches compare behind a full fail log and ends when the record is taken. Every access time equal to the rule and the March simulator | the specification's rule | `make test` (`fix_lat1_pair_read`, `fix_lat1_pair_write`, `fix_lat1_one_read`, `fix_lat1_full_pause`) |
 | Repair rate | 8,933 of 8,933 repairable maps (100.00 %) over 10,000 seeded maps, no false repair | at least 98 % | `make repair-rate` (400 maps in `make test`) |
 | Fuse load, full fuse, OTP latency 8 | 1,597 cycles (default table) and 1,247 (small table) over the test's images; first read in cycle 26 of the load | at most 2,000 | `make test-default-table`, `make test` (`fuse_load_timing`) |
 | PLAY rate at AXI read latency 16 | 1.00 bus word per cycle | one word per cycle | `make test` (`ist_play_rate`) |
 | Split six-core set, two bus segments, P = 24 | 95.36 % on each segment, 7 words of overhead per pattern, 774 of 1,510 serial cycles (51.3 %), the same from the pins and from the sequencer at AXI read latency 16, no overrun with every acknowledge at the released limit | at least 95 % per segment, at most 8 words, at most 55 % of the serial cycles | `make seg-figures` (`seg_split_pins`, `seg_split_ist`) |
 | Two-lane PLAY at AXI read latency 16 | 1.00 bus word per cycle on each lane, no gap after the first word | no gap on either lane | `make test` (`seg_play_rate`) |
-| Fail entries on the pins, three controllers uploading | 24.3 to 24.5 cycles per entry of each controller, a failing read waits at most 23 cycles for its entry register, every entry equal to the C model's | 8 cycles an entry, 24 per controller with three uploading, at most the specification's 23 | `make test` (`fbm_pins_rate`, `fbm_pins_faults`) |
+| Fail entries on the pins, three controllers uploading | 24.3 to 24.5 cycles per entry of each controller, a failing read waits at most 23 cycles for its entry register (worked out from the stated record rule), every entry equal to the C model's | 8 cycles an entry, 24 per controller with three uploading, at most the specification's 23 | `make test` (`fbm_pins_rate`, `fbm_pins_faults`) |
 | Fail entries in memory | 399 entries into a buffer across 4 KB boundaries, no burst across one, every entry equal to the C model's | no burst across 4 KB, the C model | `make test` (`fbm_mem_boundary`) |
 | Scheduler grants, four requests in one cycle, a budget that never binds | granted 11, 12, 13 and 14 cycles after the Update-DR, one to four cycles after their requests, every March C- group in 10N cycles | each grant within five cycles, 10N + 64 | `make test` (`sched_four`) |
 | Scheduler with a budget that binds | the running weight at the ports reaches the budget and never exceeds it, every grant in the C model's cycle and order | never above the budget, arrival order | `make test` (`sched_binding`) |
@@ -234,18 +250,19 @@ test per group also under Verilator.
 | Register-file wrapper | `rf_directed` and `rf_random` pass in both simulators against a flop reference at three sizes, with the read data taken by a flop at the edge that opens a written word. Copies that return the new word in the write cycle, write a cycle late or update the latches with blocking assignments fail (the last in the second simulator only) | the flop array's cycle behaviour | `make test` (`rf_directed`, `rf_random`) |
 | Whole-block random test | 1,000 of 1,000 seeds pass (20,000 to 20,999, on this release's RTL, each scenario drawn from the simulator's seed), every one of the 280 reachable bins of the feature crosses hit, every unit running together in 121 seeds, 10.7 s a seed on a loaded machine. Earlier, 1,000 of 1,000 seeds passed on the flop arrays of release 1.4 with the assertion fixes, and 300 of 300 in the second simulator | every seed passes or is listed with its reason | `make rand-sweep` |
 
-The layout of `make pnr` holds 93,958 cells (1.46 mm² of cells, 73.8 % of the
-core of a 1,451 um square die) after the clock tree, port buffers and hold
+The layout of `make pnr` holds 96,496 cells (1.57 mm² of cells, 73.5 % of the
+core of a 1,504 um square die) after the clock tree, port buffers and hold
 repair. One clock tree drives every register and latch, gated or not, so the
 gates sit inside the balanced tree and the tree buffers the gated nets of the
-latch arrays. Its report also gives the reset at 0.420 ns of setup and
-0.142 ns of hold slack at the worst corners. A path into an open latch
+latch arrays. Its report also gives the reset at 0.929 ns of setup and
+0.204 ns of hold slack at the worst corners. A path into an open latch
 borrows the time it needs and ends there with zero slack, so the report
 takes the worst paths at the other end points and watches the latch arrays
 apart: the write register into the latches, with the time borrowed, and the
 read through the latches back into the write registers. It fails when one of
-these paths is missing, when no latch sits behind a gate, or when the timer's
-own constraint checks give any warning.
+these paths is missing, when no latch sits behind a gate, when a path runs
+from the read data to the memory enables, or when the timer's own constraint
+checks give any warning.
 
 Hold repair pads every end point to a margin over the SDC's 0.1 ns hold
 uncertainty: 0.1 ns for paths into registers and 0.16 ns for the output ports,
@@ -253,8 +270,8 @@ which the flow applies in a second repair after the clock tree
 (`syn/cts_post.tcl`). The margins come from six trial layouts of the gated
 design, which lost up to 0.076 ns of hold slack into registers and up to
 0.131 ns to the memory ports between the estimate after the clock tree and
-the routed, extracted result. The final layout lost at most 0.064 ns and
-0.107 ns there (its hold drift lines). The estimates use wire values that
+the routed, extracted result. The final layout lost at most 0.065 ns and
+0.019 ns there (its hold drift lines). The estimates use wire values that
 follow the extraction rules (`syn/layer_rc.tcl`), because the platform's
 values made the long wires and the top of the clock tree too slow and so
 nearly doubled the error at the ports. The hold budget of `make pnr`, by the
@@ -262,16 +279,21 @@ class of end point that each repair cell serves:
 
 | End points | Delay cells | Hold buffers | Area |
 | --- | --- | --- | --- |
-| Memory-port outputs (`o_mem_*`) | 5,943 | 1,417 | 0.107 mm² |
-| Shift and chain bits (segment and shadow registers) | 59 | 1,160 | 0.009 mm² |
-| Gated banks | 721 | 352 | 0.014 mm² |
+| Memory-port outputs (`o_mem_*`) | 6,974 | 128 | 0.114 mm² |
+| Shift and chain bits (segment and shadow registers) | 107 | 1,252 | 0.011 mm² |
+| Gated banks | 1,008 | 380 | 0.019 mm² |
 | Latches | 0 | 0 | 0 |
-| Clock-gate enables | 4 | 3 | under 0.001 mm² |
-| Ungated registers | 1,096 | 229 | 0.019 mm² |
-| Other ports | 1 | 2 | under 0.001 mm² |
+| Clock-gate enables | 6 | 6 | under 0.001 mm² |
+| Ungated registers | 1,200 | 284 | 0.021 mm² |
+| Other ports | 0 | 4 | under 0.001 mm² |
 
 The memory ports keep their delay cells whatever the margin, because the
-macros' hold time of up to 0.85 ns is in their output delays.
+macros' hold times are in their output delays: 1.11 ns for the write data,
+1.02 ns for the address and 0.55 ns for the enables, the slow corner's, which
+one SDC applies at both corners. The system port passes through to the
+memory pins with only 0.2 ns of input delay, so most of these cells sit on
+those paths. The repair ports change only in cycles without an access and get
+no hold, which saved 0.033 mm² in a trial layout.
 
 `make formal` proves, at small sizes, that the analysis candidate update
 covers every record and never assigns a spare twice, that the engine feeds
@@ -281,7 +303,8 @@ right (depth 24, three whole patterns), that the fuse record parser agrees
 with a decoder written from the specification, that a power-on load leaves
 exactly the decoded fuse content in the shadow registers with resets at any
 cycle, and that the hold loses and duplicates no record at read latency 1 and
-2. It also proves that the logic BIST gives each selected core exactly `L`
+2, with every pause of a latency-1 collar checked against a model of the
+stated rule and a reset at any cycle. It also proves that the logic BIST gives each selected core exactly `L`
 shifts per load and one acknowledged capture between loads, never shifts
 under a request, switches a core only with its controls low, compacts only in
 loads 2 to `N + 1` and ends each capture within the window or with overrun
@@ -340,14 +363,15 @@ March for a cycle, which the design review had planned and the specification
 now states, with `fix_lat2_fail_pause` at the ports.
 
 With an ideal clock before repair, every path meets the clock, and `make
-synth` fails if one does not. The worst is 1.523 ns, the hold loop (from
-`i_mem_rdata` through compare, grant and hold to `o_mem_ce`) 2.046 ns and the
-worst through the TAP 2.436 ns. Paths into a latch are reported apart, and
+synth` fails if one does not. The worst is 1.465 ns, the read data (from
+`i_mem_rdata` into a collar) 3.634 ns, the paths into the memory enables
+6.332 ns and the worst through the TAP 2.436 ns. `make synth` also fails
+when any path runs from `i_mem_rdata` to `o_mem_ce` or `o_mem_we`. Paths into a latch are reported apart, and
 the build fails if one into or out of a latch is negative. The path from the lock through the TAP's
 ownership and the restarted fuse load ends at the fuse manager's decision
 register, and like every path through the TAP it has at least those 2.436 ns.
 The reset is timed in synthesis only to open the clock gates, and its buffer
-tree is built in the layout, so its paths are reported apart (0.790 ns
+tree is built in the layout, so its paths are reported apart (1.239 ns
 without a tree). Synthesis spends spare slack on area, which is why the
 margin is checked by the build at 90 % of the period.
 
@@ -358,38 +382,77 @@ its latches:
 
 | Unit | Cells | Release 1.4 | Gates | Gated registers | Latches | Estimate |
 | --- | --- | --- | --- | --- | --- | --- |
-| Analysis engine, each | 6,303 | 7,154 | 120 | 0 of 324 | 1,872 | 6,000 |
-| Fuse manager | 3,432 | 3,424 | 97 | 531 of 605 | 0 | 2,000 |
-| March controller, each | 2,874 | 2,877 | 54 | 372 of 482 | 0 | 1,500, and about 170 for the pause |
-| Fault FIFO, each | 945 | 940 | 30 | 102 of 167 | 216 | none given |
-| Node, each | 1,866 | 1,871 | 27 | 206 of 355 | 0 | 2,500 (limit) |
-| Collar, 16K x 64 | 394 | 387 | 8 | 54 of 61 | 0 | 600 (limit) |
-| Setup-network top | 743 | 742 | 26 | 204 of 213 | 0 | 600 |
-| Sequencer | 2,802 | 2,773 | 62 | 288 of 452 | 260 | 4,000 |
-| Diagnosis writer | 455 | 455 | 1 | 3 of 17 | 0 | 300 |
-| Registers | 1,007 | 1,012 | 19 | 140 of 159 | 0 | 1,200 |
-| TAP | 207 | 211 | 7 | 44 of 54 | 2 | 400 |
-| Logic BIST | 1,941 | 1,932 | 56 | 438 of 482 | 0 | 2,500 |
-| Logic BIST port multiplexers | 346 | 346 | 0 | none | 0 | 150 |
-| Test-access lock | 1,619 | 1,620 | 18 | 142 of 342 | 0 | 1,600 |
-| Fail-bitmap unit | 1,279 | 1,269 | 38 | 282 of 343 | 0 | 2,000 |
-| Scheduler | 1,427 | 1,424 | 25 | 188 of 206 | 0 | 1,000 |
-| Pipe with both bus segments | 487 | 489 | 5 | 29 of 109 | 0 | 400 for the bus segments |
+| Analysis engine, each | 6,231 | 7,154 | 120 | 0 of 324 | 1,872 | 6,000 |
+| Fuse manager | 3,394 | 3,424 | 97 | 531 of 605 | 0 | 2,000 |
+| March controller, each | 3,043 | 2,877 | 70 | 452 of 562 | 0 | 1,500, and about 170 for the pause |
+| Fault FIFO, each | 950 | 940 | 30 | 102 of 167 | 216 | none given |
+| Node, each | 1,879 | 1,871 | 27 | 206 of 355 | 0 | 2,500 (limit) |
+| Collar, 16K x 64 | 471 | 387 | 18 | 129 of 137 | 0 | 600 (limit) |
+| Setup-network top | 745 | 742 | 26 | 204 of 213 | 0 | 600 |
+| Sequencer | 2,828 | 2,773 | 62 | 288 of 452 | 260 | 4,000 |
+| Diagnosis writer | 448 | 455 | 1 | 3 of 17 | 0 | 300 |
+| Registers | 1,016 | 1,012 | 19 | 140 of 159 | 0 | 1,200 |
+| TAP | 209 | 211 | 7 | 44 of 54 | 2 | 400 |
+| Logic BIST | 1,942 | 1,932 | 56 | 438 of 482 | 0 | 2,500 |
+| Logic BIST port multiplexers | 349 | 346 | 0 | none | 0 | 150 |
+| Test-access lock | 1,617 | 1,620 | 18 | 142 of 342 | 0 | 1,600 |
+| Fail-bitmap unit | 1,275 | 1,269 | 38 | 282 of 343 | 0 | 2,000 |
+| Scheduler | 1,431 | 1,424 | 25 | 188 of 206 | 0 | 1,000 |
+| Pipe with both bus segments | 493 | 489 | 5 | 29 of 109 | 0 | 400 for the bus segments |
 
-The engine's area falls from 150,097 µm² to 109,413 µm², each fault FIFO's by
+The engine's area falls from 150,097 µm² to 108,763 µm², each fault FIFO's by
 about 4,100 µm² and the sequencer's by about 2,900 µm², although the FIFOs
-and the sequencer have a few more cells. The latches take a write register of
+and the sequencer have a few more cells. Each controller gained a 10-bit tag
+register per collar for the records that wait there, and each collar its
+record register (75 flip-flops at 16K x 64). The latches take a write register of
 one word per array. A trial with 8 latches behind each gate came to about
 3,300 µm² more per engine.
 
 ## Known issues
 
+- **Logic area over the aim.** The layout has 1.569 mm² of logic cells
+  against the aim of at most 1.54 mm² that release 1.5 met with 1.464 mm²,
+  so `make pnr` fails on its area line while every timing, routing and DRC
+  check passes. The record registers, their tags and their clock gates add
+  about 0.09 mm² in synthesis, and the memory ports' hold repair grew from
+  0.107 to 0.114 mm² with the macros' real hold times, after the repair
+  ports' hold was dropped (0.147 mm² in a trial layout that still timed it).
+  Two further savings were worked out but not made: one row-and-expected
+  register per controller in place of the eight collars' own (about
+  245 flip-flops, 0.012 mm²), and dropping the arbiter's one-cycle copy of
+  the taken read (about 232 flip-flops, 0.011 mm²), which moves the fault
+  FIFO's and the fail-bitmap unit's intake one cycle earlier. Together they
+  would still leave the layout near 1.55 mm².
+- **Memory timing.** The SDC gives each class of memory pins the slow
+  corner's hold time (the larger) at both corners, because one SDC serves
+  both, so the fast corner is padded past the macros' need (0.43 ns there
+  against 1.11 ns for the write data). The access times assume a bank
+  multiplexer of 0.5 ns and a macro clock balanced with the block's at most
+  0.2 ns of transition, which the integration must meet. A collar built for
+  read latency 2 still decides a pause from the compare in the same cycle,
+  so the specification asks a latency-2 memory for its data within 6.0 ns of
+  the edge. The default table builds no such collar, so no layout times that
+  path, and the figure is an estimate from release 1.5's hold loop, not a
+  measurement.
+- **Pause rule.** A read of a latency-1 collar now pauses behind a waiting
+  record whether it fails or not, so a run with records waiting behind a full
+  FIFO or another collar can take a cycle more or less than in release 1.5.
+  The sequence of accesses and every record are unchanged. The pause of a
+  latency-2 collar whose record waits behind another collar is stated only
+  as "as needed", and the March simulator treats it as the latency-1 rule.
+- **Capture checks.** The node proof assumes the handshake closed at every
+  CAPTURE and does not check scan enable, so the capture that meets a high
+  acknowledge is covered by `net_capture_ack_high` and a node assertion only.
+  The stream model still only warns at a START that comes before an
+  acknowledge, at a CAPTURE absorbed by an open handshake, and at a framing
+  error during a handshake, and no test reaches these. The random test still
+  keeps late acknowledges off the last capture.
 - **Synthesis margin.** The layout estimate of `make synth` meets the clock
-  by 0.04 ns (1.03 ns in release 1.4), on a path from `i_rst_n` to
-  `o_axi_wdata`, and the build at 90 % of the period by 0.09 ns (0.02 ns in
+  by 0.18 ns (1.03 ns in release 1.4), on a path from `i_rst_n` to
+  `o_axi_wdata`, and the build at 90 % of the period by 0.04 ns (0.02 ns in
   release 1.4). Synthesis trades that slack against area differently from run
-  to run (0.002 ns to 0.23 ns in the builds with clock gates). The layout
-  meets every path at the slow corner with at least 0.420 ns to spare (1.530
+  to run (0.002 ns to 0.71 ns in the builds with clock gates). The layout
+  meets every path at the slow corner with at least 0.929 ns to spare (1.530
   ns in release 1.4), on the reset's path into the TAP.
 - **Area over estimates.** The engine, the fuse manager, the controller, the
   setup-network top, the lock, the logic BIST's port multiplexers, the
