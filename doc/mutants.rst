@@ -38,32 +38,32 @@ line is gone.
    "M003", "cfg", "rtl/shk_cfg_seg.sv:26", "shift_nxt = (shift_r & ~RO_MASK) | (i_ro_value & RO_MASK);", "shift_nxt = (shift_r & ~RO_MASK) | (i_ro_value | RO_MASK);", "setup_readback", "killed"
    "M004", "cfg", "rtl/shk_cfg_seg.sv:27", "end else if (i_sel && i_scan_ctl.shift) begin", "end else if (!(i_sel && i_scan_ctl.shift)) begin", "setup_readback", "killed"
    "M005", "cfg", "rtl/shk_cfg_sib.sv:31", "open_r <= 1'b0;", "open_r <= 1'b1;", "setup_readback", "killed"
-   "M006", "pipe", "rtl/shk_pipe.sv:235", "if (i_node_enable[n]) latency = latency + LATENCY_W'(SELECT_EXTRA);", "if (!(i_node_enable[n])) latency = latency + LATENCY_W'(SELECT_EXTRA);", "net_bypass_latency", "killed"
+   "M006", "pipe", "rtl/shk_pipe.sv:241", "if (i_node_enable[n]) latency = latency + LATENCY_W'(SELECT_EXTRA);", "if (!(i_node_enable[n])) latency = latency + LATENCY_W'(SELECT_EXTRA);", "net_bypass_latency", "killed"
    "M007", "pipe", "rtl/shk_pipe.sv:112", "in_r.valid <= 1'b0;", "in_r.valid <= 1'b1;", "net_bypass_latency", "killed"
    "M008", "node", "rtl/shk_node.sv:282", "end else if (request_r && (wait_r != cfg.window)) begin", "end else if (request_r || (wait_r != cfg.window)) begin", "net_capture_late", "killed"
    "M009", "node", "rtl/shk_node.sv:335", "shift_r <= 1'b0;", "shift_r <= 1'b1;", "net_six_nodes", "killed"
    "M010", "node", "rtl/shk_node.sv:151", "assign take = i_bus.valid && cfg.enable && !framing_r;", "assign take = i_bus.valid && cfg.enable || !framing_r;", "net_six_nodes", "killed"
    "M011", "node", "rtl/shk_node.sv:222", "assign field_base = (phase_r == PH_MASK) ? cfg.mask_offset[OFFSET_W-1:BIT_W]", "assign field_base = (phase_r != PH_MASK) ? cfg.mask_offset[OFFSET_W-1:BIT_W]", "net_six_nodes", "killed"
    "M012", "node", "rtl/shk_node.sv:337", "insert_r <= 1'b0;", "insert_r <= 1'b1;", "net_idle_passthrough", "killed"
-   "M014", "mbc", "rtl/shk_mbc.sv:462", "if (!quiet) begin", "if (!(!quiet)) begin", "mem_programmed", "killed"
-   "M015", "mbc", "rtl/shk_mbc.sv:325", "assign row_mask = ~(ALL_ONES << row_bits_r);", "assign row_mask = (ALL_ONES << row_bits_r);", "mem_programmed", "killed"
-   "M016", "mbc", "rtl/shk_mbc.sv:319", "(MEM_TABLE[FIRST+j].row_bits > next_row_bits)) begin", "(MEM_TABLE[FIRST+j].row_bits >= next_row_bits)) begin", "proof", "equivalent"
-   "M017", "col", "rtl/shk_col.sv:175", "assign participates = i_op.valid & under_test & (i_op.group == group) &", "assign participates = i_op.valid & under_test | (i_op.group == group) &", "mem_fault_types", "killed"
-   "M018", "col", "rtl/shk_col.sv:275", "assign o_hold = compare_stuck | (inside_r & ((record_valid_r & ~i_rec_take) | record_load));", "assign o_hold = compare_stuck | (inside_r & ((record_valid_r & i_rec_take) | record_load));", "mem_hold_lat2", "killed"
-   "M019", "col", "rtl/shk_col.sv:165", "assign latency2 = LATENCY2_EN & cfg_value[CFG_LATENCY2];", "assign latency2 = LATENCY2_EN | cfg_value[CFG_LATENCY2];", "mem_fault_types", "killed"
-   "M020", "col", "rtl/shk_col.sv:250", "inside_r <= 1'b0;", "inside_r <= 1'b1;", "mem_reset_lat2", "killed"
+   "M014", "mbc", "rtl/shk_mbc.sv:534", "if (!quiet) begin", "if (!(!quiet)) begin", "mem_programmed", "killed"
+   "M015", "mbc", "rtl/shk_mbc.sv:349", "assign row_mask = ~(ALL_ONES << row_bits_r);", "assign row_mask = (ALL_ONES << row_bits_r);", "mem_programmed", "killed"
+   "M016", "mbc", "rtl/shk_mbc.sv:343", "(MEM_TABLE[FIRST+j].row_bits > next_row_bits)) begin", "(MEM_TABLE[FIRST+j].row_bits >= next_row_bits)) begin", "proof", "equivalent"
+   "M017", "col", "rtl/shk_col.sv:179", "assign participates = i_op.valid & under_test & (i_op.group == group) &", "assign participates = i_op.valid & under_test | (i_op.group == group) &", "mem_fault_types", "killed"
+   "M018", "col", "rtl/shk_col.sv:292", "assign o_hold = compare_stuck | (inside_r & ((record_valid_r & ~i_rec_take) | record_load));", "assign o_hold = compare_stuck | (inside_r & ((record_valid_r & i_rec_take) | record_load));", "mem_hold_lat2", "killed"
+   "M019", "col", "rtl/shk_col.sv:169", "assign latency2 = LATENCY2_EN & cfg_value[CFG_LATENCY2];", "assign latency2 = LATENCY2_EN | cfg_value[CFG_LATENCY2];", "mem_fault_types", "killed"
+   "M020", "col", "rtl/shk_col.sv:275", "inside_r <= 1'b0;", "inside_r <= 1'b1;", "mem_reset_lat2", "killed"
    "M021", "bira", "rtl/shk_bira.sv:158", "captured_valid_r <= 1'b0;", "captured_valid_r <= 1'b1;", "proof", "equivalent"
    "M024", "bira", "rtl/shk_bira_fifo.sv:77", ".i_re(1'b1),", ".i_re(1'b0),", "mem_faillog_drain", "killed"
    "M025", "ist", "rtl/shk_ist.sv:539", "end else if (drain_r != '0) begin", "end else if (drain_r == '0) begin", "ist_play_stream", "killed"
    "M026", "ist", "rtl/shk_ist_fifo.sv:39", "assign o_head_valid = (count_r != '0) & ~fresh_r;", "assign o_head_valid = (count_r != '0) & fresh_r;", "ist_play_stream", "killed"
    "M027", "ist", "rtl/shk_ist_fetch.sv:94", "& (32'(window_r) + 32'(burst_words) <= WINDOW);", "| (32'(window_r) + 32'(burst_words) <= WINDOW);", "ist_play_stream", "killed"
-   "M028", "regs", "rtl/shk_regs.sv:397", "start_r <= 1'b0;", "start_r <= 1'b1;", "ist_regs", "killed"
+   "M028", "regs", "rtl/shk_regs.sv:399", "start_r <= 1'b0;", "start_r <= 1'b1;", "ist_regs", "killed"
    "M030", "rep", "rtl/shk_rep_prog.sv:311", "if (ptr_r == FUSE_END) begin", "if (!(ptr_r == FUSE_END)) begin", "fuse_verify_program", "killed"
    "M031", "rep", "rtl/shk_rep_prog.sv:165", "assign is_start = (encode_r == ENC_HEAD) & (count_r == '0);", "assign is_start = (encode_r == ENC_HEAD) | (count_r == '0);", "fuse_verify_program", "killed"
    "M032", "rep", "rtl/shk_rep_prog.sv:168", "assign o_walk_step = go & (encode_r == ENC_BODY);", "assign o_walk_step = go | (encode_r == ENC_BODY);", "fuse_verify_program", "killed"
    "M033", "rep", "rtl/shk_rep_parse.sv:155", "failed = 1'b1;", "failed = 1'b0;", "fuse_load_error", "killed"
    "M034", "bira_engine", "rtl/shk_bira_candidate.sv:80", "assign io_shortage = ((first_open | last_open) & (&i_value.io_en))", "assign io_shortage = ((first_open | last_open) | (&i_value.io_en))", "engine_random", "killed"
-   "M035", "lbist", "rtl/shk_top.sv:667", "assign start_block[c] = chain_busy | analysis_busy[c];", "assign start_block[c] = chain_busy & analysis_busy[c];", "mem_chain_lock", "killed"
+   "M035", "lbist", "rtl/shk_top.sv:669", "assign start_block[c] = chain_busy | analysis_busy[c];", "assign start_block[c] = chain_busy & analysis_busy[c];", "mem_chain_lock", "killed"
    "M036", "lbist", "rtl/shk_lbist.sv:341", "end else if (compact) begin", "end else if (!(compact)) begin", "lbist_signatures", "killed"
    "M037", "lbist", "rtl/shk_lbist.sv:189", "assign overrun_end = timeout && !load_next;", "assign overrun_end = timeout && load_next;", "lbist_overrun", "killed"
    "M038", "lbist", "rtl/shk_lbist.sv:262", "last_load_r <= 1'b0;", "last_load_r <= 1'b1;", "proof", "equivalent"
@@ -71,11 +71,11 @@ line is gone.
    "M040", "auth", "rtl/shk_auth_present.sv:59", "assign o_done = (round_r == ROUND_FINAL);", "assign o_done = (round_r != ROUND_FINAL);", "auth_unlock", "killed"
    "M041", "auth", "rtl/shk_auth_present.sv:128", "| ({AUTH_BLOCK_W{in_round}} & permuted)", "| ({AUTH_BLOCK_W{in_round}} | permuted)", "auth_unlock", "killed"
    "M042", "auth", "rtl/shk_tap.sv:63", ".RESET(1'b1)", ".RESET(1'b0)", "proof", "equivalent"
-   "M043", "sched", "rtl/shk_top.sv:607", "assign sched_enable = 1'b0;", "assign sched_enable = 1'b1;", "lbist_timing", "killed"
+   "M043", "sched", "rtl/shk_top.sv:608", "assign sched_enable = 1'b0;", "assign sched_enable = 1'b1;", "lbist_timing", "killed"
    "M044", "sched", "rtl/shk_lbist.sv:223", "shift_en_nxt = go || load_next || (shift_en_r && !last_shift);", "shift_en_nxt = go && load_next || (shift_en_r && !last_shift);", "lbist_timing", "killed"
    "M045", "sched", "rtl/shk_sched.sv:44", "(members[2*p+1] ? (WEIGHT_W + 1)'(weights[2*p+1]) : '0);", "(members[2*p+1] ? (WEIGHT_W - 1)'(weights[2*p+1]) : '0);", "sched_bringup", "killed"
-   "M046", "sched", "rtl/shk_mbc.sv:572", "check_r <= !check_last;", "check_r <= check_last;", "sched_bringup", "killed"
-   "M047", "pipe", "rtl/shk_pipe.sv:210", "out1_r.valid <= 1'b0;", "out1_r.valid <= 1'b1;", "proof", "equivalent"
+   "M046", "sched", "rtl/shk_mbc.sv:648", "check_r <= !check_last;", "check_r <= check_last;", "sched_bringup", "killed"
+   "M047", "pipe", "rtl/shk_pipe.sv:212", "out1_r.valid <= 1'b0;", "out1_r.valid <= 1'b1;", "proof", "equivalent"
    "M048", "pipe", "rtl/shk_ist.sv:537", "if (play_word) begin", "if (!(play_word)) begin", "ist_play_stream", "killed"
    "M049", "pipe", "rtl/shk_pipe.sv:99", "assign o_cfg_so = 1'b0;", "assign o_cfg_so = 1'b1;", "proof", "equivalent"
    "M050", "pipe", "rtl/shk_ist.sv:362", "play_word = 1'b0;", "play_word = 1'b1;", "ist_play_stream", "killed"
@@ -99,6 +99,10 @@ line is gone.
    "M068", "rf", "rtl/shk_clock_gate.sv:20", "if (!clk) begin", "if (clk) begin", "rf_directed", "killed"
    "M069", "rf", "rtl/shk_ram_1r1w.sv:38", "if (i_re) begin", "if (!(i_re)) begin", "mem_faillog_drain", "killed"
    "M070", "rf", "rtl/shk_rf_1r1w.sv:51", "assign word_write[w] = i_we & (i_waddr == ADDR_W'(w));", "assign word_write[w] = i_we & (i_waddr != ADDR_W'(w));", "rf_directed", "killed"
+   "M071", "node", "rtl/shk_node.sv:305", "if (framing_r || end_seen_r || armed_r) begin", "if (!(framing_r || end_seen_r || armed_r)) begin", "net_capture_ack_high", "killed"
+   "M072", "col", "rtl/shk_col.sv:300", "assign compare_stuck = compare_valid_r & ~record_free;", "assign compare_stuck = compare_valid_r & record_free;", "fix_lat1_full_pause", "killed"
+   "M073", "col", "rtl/shk_col.sv:244", "assign record_load = compare_fail & record_free;", "assign record_load = compare_fail | record_free;", "fix_lat1_pair_read", "killed"
+   "M074", "mbc", "rtl/shk_mbc_tag.sv:62", "if (!i_rec_valid[j] || i_rec_take[j]) begin", "if (i_rec_valid[j] || i_rec_take[j]) begin", "fbm_pins_faults", "killed"
 
 Checkers on planted bugs
 ------------------------
