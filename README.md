@@ -248,7 +248,7 @@ test per group also under Verilator.
 | Line and branch coverage of the RTL | 97.3 % of lines (1,087 of 1,117), 98.9 % of branches (819 of 828), all 142 cover points hit, with the exclusions of `dv/coverage/exclusions.txt`. The random test's feature crosses are counted by the sweep, not here | at least 90 % | `make coverage` |
 | Planted bugs | 62 of 70 killed, 8 proved equivalent, none waived | every row killed or proved, at most two waived | `make mutants` |
 | Register-file wrapper | `rf_directed` and `rf_random` pass in both simulators against a flop reference at three sizes, with the read data taken by a flop at the edge that opens a written word. Copies that return the new word in the write cycle, write a cycle late or update the latches with blocking assignments fail (the last in the second simulator only) | the flop array's cycle behaviour | `make test` (`rf_directed`, `rf_random`) |
-| Whole-block random test | 1,000 of 1,000 seeds pass (20,000 to 20,999, on this release's RTL, each scenario drawn from the simulator's seed), every one of the 280 reachable bins of the feature crosses hit, every unit running together in 121 seeds, 10.7 s a seed on a loaded machine. Earlier, 1,000 of 1,000 seeds passed on the flop arrays of release 1.4 with the assertion fixes, and 300 of 300 in the second simulator | every seed passes or is listed with its reason | `make rand-sweep` |
+| Whole-block random test | On release 1.5's RTL, 1,000 of 1,000 seeds passed (20,000 to 20,999, each scenario drawn from the simulator's seed), every one of the 280 reachable bins of the feature crosses hit, every unit running together in 121 seeds, 10.7 s a seed on a loaded machine. Earlier, 1,000 of 1,000 seeds passed on the flop arrays of release 1.4 with the assertion fixes, and 300 of 300 in the second simulator | every seed passes or is listed with its reason | `make rand-sweep` |
 
 The layout of `make pnr` holds 96,496 cells (1.57 mm² of cells, 73.5 % of the
 core of a 1,504 um square die) after the clock tree, port buffers and hold
