@@ -245,10 +245,10 @@ test per group also under Verilator.
 | Fail entries in memory | 399 entries into a buffer across 4 KB boundaries, no burst across one, every entry equal to the C model's | no burst across 4 KB, the C model | `make test` (`fbm_mem_boundary`) |
 | Scheduler grants, four requests in one cycle, a budget that never binds | granted 11, 12, 13 and 14 cycles after the Update-DR, one to four cycles after their requests, every March C- group in 10N cycles | each grant within five cycles, 10N + 64 | `make test` (`sched_four`) |
 | Scheduler with a budget that binds | the running weight at the ports reaches the budget and never exceeds it, every grant in the C model's cycle and order | never above the budget, arrival order | `make test` (`sched_binding`) |
-| Line and branch coverage of the RTL | 97.3 % of lines (1,087 of 1,117), 98.9 % of branches (819 of 828), all 142 cover points hit, with the exclusions of `dv/coverage/exclusions.txt`. The random test's feature crosses are counted by the sweep, not here | at least 90 % | `make coverage` |
+| Line and branch coverage of the RTL | 97.3 % of lines (1,089 of 1,119), 98.9 % of branches (821 of 830), all 142 cover points hit, with the exclusions of `dv/coverage/exclusions.txt`. The random test's feature crosses are counted by the sweep, not here | at least 90 % | `make coverage` |
 | Planted bugs | 62 of 70 killed, 8 proved equivalent, none waived | every row killed or proved, at most two waived | `make mutants` |
 | Register-file wrapper | `rf_directed` and `rf_random` pass in both simulators against a flop reference at three sizes, with the read data taken by a flop at the edge that opens a written word. Copies that return the new word in the write cycle, write a cycle late or update the latches with blocking assignments fail (the last in the second simulator only) | the flop array's cycle behaviour | `make test` (`rf_directed`, `rf_random`) |
-| Whole-block random test | On release 1.5's RTL, 1,000 of 1,000 seeds passed (20,000 to 20,999, each scenario drawn from the simulator's seed), every one of the 280 reachable bins of the feature crosses hit, every unit running together in 121 seeds, 10.7 s a seed on a loaded machine. Earlier, 1,000 of 1,000 seeds passed on the flop arrays of release 1.4 with the assertion fixes, and 300 of 300 in the second simulator | every seed passes or is listed with its reason | `make rand-sweep` |
+| Whole-block random test | On this release's RTL, 200 of 200 seeds pass (20,000 to 20,199), every one of the 280 reachable bins of the feature crosses hit, every unit running together in 31 seeds, 5.9 s a seed. On release 1.5's RTL, 1,000 of 1,000 seeds passed (20,000 to 20,999, each scenario drawn from the simulator's seed), every unit running together in 121 seeds, 10.7 s a seed on a loaded machine. Earlier, 1,000 of 1,000 seeds passed on the flop arrays of release 1.4 with the assertion fixes, and 300 of 300 in the second simulator | every seed passes or is listed with its reason | `make rand-sweep` |
 
 The layout of `make pnr` holds 96,496 cells (1.57 mm² of cells, 73.5 % of the
 core of a 1,504 um square die) after the clock tree, port buffers and hold
@@ -763,29 +763,25 @@ of the cores and prints each stage's wall-clock and processor time. `make
 lint test elab mutants formal coverage` runs the same checks one after the
 other.
 
-The last `.ci/run` on a fresh clone with an empty HOME took 35 minutes 10
-seconds on eight cores and used 135 minutes of processor time, with 311 tests
-passed. The machine was shared with a seed sweep of four jobs and, in its
-first minutes, a second one, so both figures are higher than on a quiet
-machine (release 1.4: 13 minutes 38 seconds and 92 minutes on eight quiet
-cores):
+The last `.ci/run` on a fresh clone with an empty HOME took 17 minutes 55
+seconds on eight cores and used 123 minutes of processor time, with 317 tests
+passed:
 
 | Stage | Wall clock | Processor time |
 | --- | --- | --- |
-| coverage | 35:02 | 58:13 |
-| mutants | 27:53 | 28:48 |
-| test | 25:24 | 40:19 |
-| formal | 16:31 | 6:46 |
-| lint | 3:35 | 0:50 |
-| elab | 0:17 | 0:01 |
+| coverage | 17:52 | 52:24 |
+| mutants | 13:26 | 26:01 |
+| test | 13:01 | 38:47 |
+| formal | 5:32 | 4:50 |
+| lint | 1:24 | 0:44 |
+| elab | 0:02 | 0:01 |
 
-The same run held to two cores of that machine (`taskset -c 0,1`, which the
-stages take as two cores), on a fresh clone of a commit that differs only in
-the README, passed in 71 minutes 42 seconds with 123 minutes of processor
-time, against CI's limit of 120 minutes (release 1.4: 54 minutes 20 seconds).
-Coverage ended last (71:39), after test (50:59), mutants (46:15) and formal
-(14:51). The seed sweep ran on the other six cores in its first nine
-minutes.
+The same run held to two cores (`taskset -c 0,1`, which the stages take as
+two cores), on a fresh clone of a commit that differs only in the README,
+passed in 69 minutes 12 seconds with 119 minutes of processor time, against
+CI's limit of 120 minutes. Coverage ended last (69:09), after test (49:50),
+mutants (44:15) and formal (12:13). The test runs of the default table and a
+seed sweep ran on the other six cores during its first ten minutes.
 
 A test group is a file `dv/tests/GROUP_tests.svh` with a task
 `run_GROUP_test`, which `dv/tb/shk_tb.sv` includes and calls, and a list
