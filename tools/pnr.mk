@@ -3,6 +3,8 @@
 # only copies the netlist of synthesis, but it still starts Yosys to do so.
 # Every run starts from an empty work folder, so that no report of an earlier
 # run can stand in for one of this run.
+# Every step runs at laypnr's high effort, and the floorplan hook has setup
+# repair give the slack beyond the clock back for area (see README.rst).
 FLOW_HOME ?= /opt/orfs/flow
 PNR_WORK := build/pnr
 PNR_CORES ?= 4
@@ -14,7 +16,9 @@ PNR_FLOW := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   WORK_HOME=$(CURDIR)/$(PNR_WORK) \
   OPENROAD_EXE=$(LAYPNR) \
   YOSYS_EXE=$(YOSYS) \
-  NUM_CORES=$(PNR_CORES)
+  NUM_CORES=$(PNR_CORES) \
+  OR_ARGS="-effort high" \
+  PRE_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_settings.tcl
 
 .PHONY: pnr pnr-report
 
