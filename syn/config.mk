@@ -25,6 +25,13 @@ export CORE_MARGIN = 20
 export PLACE_DENSITY = 0.68
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# PORTS
+# The ports get no buffers of their own. The SDC gives every input its driver
+# and every output its load, so their paths are timed as they stand, and the
+# 6,287 port buffers cost 0.046 mm2 against 0.020 mm2 of hold repair that the
+# memory ports need more without them.
+export DONT_BUFFER_PORTS = 1
+
 # TIMING REPAIR
 # Hold repair pads each end point to a margin over the SDC's uncertainty. The
 # margin covers what the estimate after the clock tree gets wrong against the
