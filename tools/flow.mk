@@ -40,6 +40,8 @@ SYNTH_OPTIONS := --lib $(SLOW_LIB) --lef $(TECH_LEF) --sdc syn/shk.sdc --threads
 
 build/synth/report.txt: FORCE
 	@mkdir -p $(@D)
+	@grep -qx 'set clk_period 15.625' syn/shk.sdc || \
+	  { echo "synth: syn/shk.sdc does not give the specification's clock of 15.625 ns"; exit 1; }
 	@tools/synth.sh $(@D) $(TOP) $(RTL_LIST) $(SYNTH_OPTIONS)
 
 # Synthesis spends spare slack on area, so a path's reported slack is not its

@@ -38,7 +38,7 @@ kept_units "$list"
 mkdir -p "$out"
 rm -f "$out"/{results,cells,estimate,worst_path,latch_path,latch_loop,reset_path,hold_loop,read_path,enable_path,tap_path,report}.txt "$out/$top.v"
 log=$out/synth.log
-if ! gatesyn "$tools/synth.tcl" "$out" "$top" "$list" "$lib" "$lef" "$sdc" "$threads" \
+if ! timeout "${SYNTH_TIMEOUT:-1800}" gatesyn "$tools/synth.tcl" "$out" "$top" "$list" "$lib" "$lef" "$sdc" "$threads" \
   "${keep[@]}" >"$log" 2>&1; then
   cat "$log"
   echo "synth: FAILED (log in $log)"
@@ -52,12 +52,12 @@ if grep -E 'SDC-[0-9]+' "$log"; then
 fi
 
 # REPORT
-python3 - "$out" "$top" "$lib" <<'PY'
+python3 - "$out" "$top" "$lib" "$sdc" <<'PY'
 import os
 import re
 import sys
 
-out, top, lib = sys.argv[1], sys.argv[2], sys.argv[3]
+out, top, lib, sdc = sys.argv[1:5]
 problems = []
 
 def read_path(path):
@@ -80,6 +80,7 @@ RELEASE_BLOCK = (71713, 1333161.4)
 
 # Own cells and area of every module, without its kept children
 own = {}
+stated = {}
 module_area = {}
 module = None
 for line in read("cells.txt").splitlines():
@@ -94,10 +95,15 @@ for line in read("cells.txt").splitlines():
         module_area[area.group(1)] = float(area.group(2))
         continue
     cell = re.match(r"\s+(\d+)\s+[\d.]+\s+(\S+)\s*$", line)
-    if module and cell and cell.group(2) != "cells":
+    if module and cell and cell.group(2) == "cells":
+        stated[module] = int(cell.group(1))
+    elif module and cell:
         own[module] += int(cell.group(1))
 if top not in own:
     problems.append("cells.txt has no count for the top")
+for module, count in own.items():
+    if stated.get(module) != count:
+        problems.append(f"cells.txt: the cells of {module} add up to {count}, not to its total")
 
 # Instances of kept modules in the netlist
 children = {name: [] for name in own}
@@ -152,6 +158,8 @@ for label, name, ctrl, target, kind in rows:
              if base == name and (ctrl is None or path.startswith(f"g_ctrl[{ctrl}]."))]
     if not found:
         lines.append(f"{label:<22} {'-':>9} {'not built':>9} {target or '-':>7}")
+        if kind == "limit":
+            problems.append(f"no {label} was found, so its cell limit is not checked")
         continue
     largest = max(found)
     if target is None:
@@ -422,6 +430,12 @@ summary = re.findall(r"\[FLOW-040\] (.*)", log)
 clock_met = bool(summary) and " is met" in summary[-1]
 if not summary:
     problems.append("the log has no clock summary (FLOW-040)")
+else:
+    # The summary must name the period of the SDC that this build was given.
+    given = re.search(r"^set clk_period ([\d.]+)", read_path(sdc), re.M)
+    named = re.search(r"the clock of ([\d.]+) ns", summary[-1])
+    if not (given and named and abs(float(named.group(1)) - float(given.group(1))) < 0.006):
+        problems.append("the clock summary does not name the SDC's period")
 lines += summary[-1:]
 
 # Paths of the layout estimate, up to four of each kind
