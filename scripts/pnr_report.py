@@ -21,6 +21,12 @@ PREVIOUS_CELLS = 96307
 PREVIOUS_AREA = 1.598e6
 AREA_AIM = 1.54e6
 
+# The specification's clock, and the SDC that every exception of the layout must come from
+CLOCK_PERIOD = 15.625
+SOURCE_SDC = Path(__file__).resolve().parent.parent / "syn" / "shk.sdc"
+EXCEPTIONS = ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min_delay",
+              "set_disable_timing", "set_case_analysis", "set_clock_groups")
+
 # End points within this much of the repair's aim count for the hold margin.
 NEAR_AIM = 0.1
 
@@ -208,6 +214,42 @@ def router_violations(log_path, drc_path):
     return count
 
 
+def clock_period(text, path):
+    """Period of clk in a written SDC."""
+    found = re.findall(r"^create_clock -name clk -period ([\d.]+)", text, re.M)
+    if len(found) != 1:
+        raise ReportError(f"{path} does not create clk exactly once")
+    return float(found[0])
+
+
+def exception_counts(text):
+    """Timing exceptions of an SDC by command."""
+    return {name: len(re.findall(rf"^\s*{name}\b", text, re.M)) for name in EXCEPTIONS}
+
+
+def unexplained_exceptions(text):
+    """Exception lines of the source SDC with no comment in the block above them."""
+    lines = text.splitlines()
+    missing = []
+    for number, line in enumerate(lines):
+        if not re.match(rf"\s*({'|'.join(EXCEPTIONS)})\b", line):
+            continue
+        above = number - 1
+        while above >= 0 and lines[above].strip() and not lines[above].lstrip().startswith("#"):
+            above -= 1
+        if above < 0 or not lines[above].lstrip().startswith("#"):
+            missing.append(f"{SOURCE_SDC.name}:{number + 1}")
+    return missing
+
+
+def wiring_faults(path):
+    """Faults of the wiring check of the routed design."""
+    found = re.findall(r"^wiring (\d+)$", read(path), re.M)
+    if len(found) != 1:
+        raise ReportError(f"{path} gives no wiring count")
+    return int(found[0])
+
+
 def latch_borrow(text):
     """Borrowed time of each latch path, as corner, actual and largest borrow."""
     borrows = []
@@ -255,6 +297,14 @@ def main():
         aims = estimate[0]
         borrows = latch_borrow(read(reports / "6_latch_paths.rpt"))
         drift = hold_drift(estimate, parse_hold(read(routed_path), routed_path))
+        final_sdc_path = results / "6_final.sdc"
+        final_sdc = read(final_sdc_path)
+        period = clock_period(final_sdc, final_sdc_path)
+        source_sdc = read(SOURCE_SDC)
+        source_exceptions = exception_counts(source_sdc)
+        final_exceptions = exception_counts(final_sdc)
+        unexplained = unexplained_exceptions(source_sdc)
+        wiring = wiring_faults(reports / "6_wiring.rpt")
     except ReportError as error:
         print(f"pnr: {error}")
         return 1
@@ -309,7 +359,10 @@ def main():
             count, worst, where = drift[(corner, name)]
             lines.append(f"  {corner} {name:<16} {count:6d} end points, worst {worst:+.3f} ns at {where}")
     lines += [
-        f"routed nets      {routed_nets} of {signal_nets}",
+        f"clock            clk {period:.3f} ns",
+        "exceptions       " + ", ".join(f"{count} {name}" for name, count in final_exceptions.items()
+                                        if count) + f" (the SDC: {sum(source_exceptions.values())})",
+        f"routed nets      {routed_nets} of {signal_nets}, {wiring} wiring faults",
         f"router DRC       {violations} violations",
         f"library limits   {slew} slew, {capacitance} capacitance, {fanout} fanout violations",
         "worst slack",
@@ -355,6 +408,19 @@ def main():
     print("\n".join(lines))
 
     failures = []
+    if abs(period - CLOCK_PERIOD) > 1e-6:
+        failures.append(f"clk runs at {period:.3f} ns, not the specification's {CLOCK_PERIOD} ns")
+    for name in EXCEPTIONS:
+        if final_exceptions[name] != source_exceptions[name]:
+            failures.append(f"the layout's SDC holds {final_exceptions[name]} {name}, the SDC"
+                            f" {source_exceptions[name]}")
+    for where in unexplained:
+        failures.append(f"the timing exception at {where} has no comment giving its reason")
+    if wiring:
+        failures.append(f"the wiring check finds {wiring} faults")
+    if slew or capacitance or fanout:
+        failures.append(f"the library's limits are broken ({slew} slew, {capacitance} capacitance,"
+                        f" {fanout} fanout)")
     if routed_nets != signal_nets or signal_nets == 0:
         names = ", ".join(figures["open_net"])
         failures.append(f"{signal_nets - routed_nets} nets are not routed"
