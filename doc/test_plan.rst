@@ -60,6 +60,26 @@ Tests
        cycle, a pause across an address-direction change),
        ``mem_reset_lat2_faults`` (resets with latency-2 failing reads in
        flight and during a pause), ``mem_default_table``
+   * - Compare of each read
+     - ``mem_compare_neighbours`` (controller 0 with memories of 8, 16 and 32
+       rows in one group, ``latency2`` set on two of them and the
+       checkerboard in fast-row order. Cells are stuck in the first and last
+       rows of each memory, next to the rows that the smaller memories
+       ignore and across each change of column, two collars of each latency
+       fail in the same read, and failing reads come back to back. Then
+       controller 1 runs the column stripe in fast-column order in groups 1
+       and 4, with memories filled with the background over the system port
+       so that each group begins with a read. The last read of group 1 and
+       the first of group 4 fail in other rows and with other expected bits.
+       Both runs fill the fail log.) and ``mem_compare_reset`` (a run whose
+       first two reads fail, in fast-row order from an XOR-masked address,
+       after power-up, after an ``i_rst_n`` that cut a streaming run with
+       failing reads in flight, and after one that cut a run waiting on a
+       full fail log, also from a random start state). Every record is checked against the March simulator, and so
+       is each collar's ``fail`` in its status segment, in the controller
+       status and in ``BIST_STATUS``. Neither memory table has a memory
+       without a column mux, so no test reaches expected bits that alternate
+       between the I/Os of a word.
    * - March pause
      - ``pause_duration`` (pauses of mantissa 0 and 15 at exponents 0, 3, 6
        and 8, every access time against the March simulator, ``pausing``

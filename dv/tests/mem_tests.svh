@@ -1580,6 +1580,265 @@ task automatic test_mem_pause_trst(); /*verilator no_inline_task*/
   for (int m = 0; m < 4; m++) void'(mem_check_times(m, "after i_trst_n"));
 endtask
 
+// READS COMPARED AGAINST THEIR OWN ROW AND DATA
+// A failing read must give a record with its own row and failing I/Os, and a
+// passing read must pass, whatever operations lie between its issue and its
+// compare. The stuck cells below sit where the neighbouring operations have
+// another row and other expected bits.
+
+// Cell of I/O io at row and column of memory m, stuck at the value that fails
+// every r0 read (fails_r0 set) or every r1 read
+task automatic cmp_stuck(input int m, input int row, input int column, input int io,
+                         input bit fails_r0); /*verilator no_inline_task*/
+  int c = m / SLOTS_PER_CONTROLLER;
+  int physical = io * (1 << mem_col_bits(m)) + column;
+  int value = background_bit(c, row, physical);
+  mem_fault(m, FAULT_STUCK, row, physical, fails_r0 ? 1 - value : value);
+endtask
+
+// Writes the controller's background into every word of memory m through the
+// system port, so that a run can begin with a read element
+task automatic cmp_fill(input int m); /*verilator no_inline_task*/
+  int c = m / SLOTS_PER_CONTROLLER;
+  int mux = 1 << mem_col_bits(m);
+  logic [63:0] word;
+  bit accepted;
+  for (int a = 0; a < mem_depth(m); a++) begin
+    word = '0;
+    for (int b = 0; b < mem_width(m); b++) word[b] = 1'(background_bit(c, a / mux, b * mux + a % mux));
+    sys_write(m, a, word, accepted);
+    if (!accepted) tb_error($sformatf("memory %0d refused a system write while ready", m));
+    march_write(m, a, word);
+  end
+endtask
+
+// The plan's record count of each faulty memory against the March simulator's
+function automatic void cmp_check_plan(int memories[$], int counts[$]); /*verilator no_inline_task*/
+  foreach (memories[k]) begin
+    if (march_record_count(memories[k]) != counts[k]) begin
+      tb_error($sformatf("the March simulator gives memory %0d %0d records, the plan %0d",
+                         memories[k], march_record_count(memories[k]), counts[k]));
+    end
+  end
+endfunction
+
+// Each collar's fail bit in its status segment and in BIST_STATUS against the
+// March simulator's records
+task automatic cmp_check_fail(input int c); /*verilator no_inline_task*/
+  int slots[$];
+  logic [7:0] fail;
+  logic [1023:0] status;
+  logic [31:0] word;
+  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+    fail[j] = march_record_count(SLOTS_PER_CONTROLLER * c + j) > 0;
+    slots.push_back(collar_status_slot(SLOTS_PER_CONTROLLER * c + j));
+  end
+  mem_open(slots);
+  for (int j = 0; j < SLOTS_PER_CONTROLLER; j++) begin
+    int m = SLOTS_PER_CONTROLLER * c + j;
+    mem_seg_read(collar_status_slot(m), status);
+    if (status[COLLAR_FAIL] !== fail[j] || status[COLLAR_READY] !== 1'b1) begin
+      tb_error($sformatf("collar %0d status fail %b ready %b, expected %b 1", m,
+                         status[COLLAR_FAIL], status[COLLAR_READY], fail[j]));
+    end
+  end
+  slots.delete();
+  mem_open(slots);
+  reg_read("BIST_STATUS", word, c);
+  if (reg_get(word, "BIST_STATUS.fail") !== 32'(fail)) begin
+    tb_error($sformatf("BIST_STATUS[%0d] fail %b, expected %b", c,
+                       8'(reg_get(word, "BIST_STATUS.fail")), fail));
+  end
+endtask
+
+task automatic cmp_run(input int c); /*verilator no_inline_task*/
+  mem_run(c, 1'b0);
+  cmp_check_fail(c);
+  if (fifo_depth_seen[c] < FIFO_DEPTH) begin
+    tb_error($sformatf("FIFO %0d never filled (at most %0d records seen)", c, fifo_depth_seen[c]));
+  end
+endtask
+
+// NEIGHBOURS OF A FAILING READ
+// Controller 0 runs memories of 8, 16 and 32 rows in one group, latency2 set
+// on memories 4 and 6, with the checkerboard in fast-row order, so every read
+// is next to reads of the rows on either side. The memories of 8 and 16 rows
+// fail in their first and last rows, next to the rows they ignore, and the
+// memories of 32 rows in rows 31 and 0, across each change of column. Two
+// collars of each latency fail in the same read, and latency-2 reads and
+// latency-1 reads fail back to back.
+//
+// Controller 1 (column mux 2) runs the column stripe in fast-column order, so
+// the expected bits flip from read to read, in groups 1 and 4 with one collar
+// of each latency. The memories hold the background beforehand, so each group
+// begins with a read element. The last read of group 1 and the first of group
+// 4 fail in other rows and with other expected bits.
+task automatic test_compare_neighbours(); /*verilator no_inline_task*/
+  mem_init();
+  foreach (plan_enable[m]) plan_enable[m] = m inside {0, 4, 5, 6, 7};
+  plan_latency2[4] = 1'b1;
+  plan_latency2[6] = 1'b1;
+  plan_element[0][0] = element_value(1'b0, '{OP_W0});
+  plan_element[0][1] = element_value(1'b0, '{OP_R0});
+  plan_element[0][2] = element_value(1'b1, '{OP_R0, OP_W1, OP_R1});
+  plan_element[0][3] = element_value(1'b0, '{OP_R1, OP_W0});
+  plan_element[0][4] = element_value(1'b1, '{OP_R0});
+  plan_last[0] = 4;
+  plan_background[0] = 1;
+  plan_fast_row[0] = 1'b1;
+
+  // rows 0 and 7 of the 8-row memories
+  cmp_stuck(4, 7, 1, 0, 1'b1);
+  cmp_stuck(4, 7, 1, 9, 1'b1);
+  cmp_stuck(4, 7, 1, 15, 1'b1);
+  cmp_stuck(4, 6, 1, 4, 1'b1);
+  cmp_stuck(4, 0, 2, 5, 1'b0);
+  cmp_stuck(5, 7, 0, 3, 1'b0);
+  cmp_stuck(5, 0, 3, 1, 1'b1);
+  cmp_stuck(5, 0, 3, 12, 1'b1);
+
+  // rows 0 and 15 of the 16-row memory
+  cmp_stuck(0, 7, 0, 8, 1'b0);
+  cmp_stuck(0, 15, 2, 14, 1'b1);
+  cmp_stuck(0, 0, 1, 0, 1'b0);
+
+  // rows 31 and 0 of the 32-row memories, on either side of a change of column
+  cmp_stuck(6, 7, 1, 2, 1'b1);
+  cmp_stuck(6, 31, 0, 1, 1'b1);
+  cmp_stuck(6, 31, 0, 6, 1'b1);
+  cmp_stuck(6, 0, 1, 3, 1'b1);
+  cmp_stuck(7, 31, 2, 7, 1'b0);
+  cmp_stuck(7, 0, 3, 0, 1'b0);
+  for (int row = 12; row < 16; row++) cmp_stuck(7, row, 1, row % 8, 1'b1);
+
+  mem_configure(0);
+  cmp_run(0);
+  cmp_check_plan('{0, 4, 5, 6, 7}, '{7, 8, 5, 9, 16});
+
+  mem_init();
+  for (int m = 8; m < 16; m++) plan_enable[m] = m inside {8, 9, 12, 13};
+  plan_group[8] = 1;
+  plan_group[12] = 1;
+  plan_group[9] = 4;
+  plan_group[13] = 4;
+  plan_latency2[12] = 1'b1;
+  plan_latency2[13] = 1'b1;
+  plan_element[1][0] = element_value(1'b0, '{OP_R0});
+  plan_element[1][1] = element_value(1'b1, '{OP_R0, OP_W1});
+  plan_element[1][2] = element_value(1'b0, '{OP_R1, OP_W0});
+  plan_element[1][3] = element_value(1'b0, '{OP_R0});
+  plan_last[1] = 3;
+  plan_background[1] = 3;
+
+  // both columns of one row, a change of row and the last read of group 1
+  cmp_stuck(8, 5, 0, 3, 1'b1);
+  cmp_stuck(8, 5, 1, 3, 1'b1);
+  cmp_stuck(8, 15, 1, 5, 1'b1);
+  cmp_stuck(12, 7, 1, 0, 1'b1);
+  cmp_stuck(12, 8, 0, 6, 1'b1);
+  cmp_stuck(12, 15, 1, 2, 1'b1);
+  cmp_stuck(12, 15, 1, 4, 1'b1);
+
+  // the first read of group 4, and reads of ones
+  cmp_stuck(9, 0, 0, 7, 1'b1);
+  cmp_stuck(9, 3, 1, 2, 1'b0);
+  cmp_stuck(13, 0, 0, 1, 1'b1);
+  cmp_stuck(13, 10, 0, 0, 1'b0);
+  cmp_stuck(13, 10, 0, 7, 1'b0);
+
+  foreach (plan_enable[m]) if (plan_enable[m]) cmp_fill(m);
+  mem_configure(1);
+  cmp_run(1);
+  cmp_check_plan('{8, 9, 12, 13}, '{9, 4, 9, 4});
+  if (march_access_fail(8, march_access_count(8) - 1) == 0 ||
+      march_access_fail(12, march_access_count(12) - 1) == 0 || march_access_fail(9, 0) == 0 ||
+      march_access_fail(13, 0) == 0) begin
+    tb_error("the last read of group 1 or the first read of group 4 passes in the March simulator");
+  end
+endtask
+
+// FIRST RUN AFTER A RESET
+// Memories 4 (latency2 set) and 5 of controller 0 fail every r1 read of March
+// C- on one I/O, and i_rst_n cuts the run with failing reads in flight, once
+// while it streams and once while it waits on a full fail log. The first run
+// after power-up and after each reset reads zeros in fast-row order from an
+// XOR-masked address, and its first two reads fail in rows that the reads cut
+// off did not reach.
+localparam int CMP_MASK = 'h16;  // first reads at row 5 and row 4, column 2
+
+task automatic cmp_first_run(input string label); /*verilator no_inline_task*/
+  $display("first run %s", label);
+  mem_init();
+  plan_enable[4] = 1'b1;
+  plan_enable[5] = 1'b1;
+  plan_latency2[4] = 1'b1;
+  plan_element[0][0] = element_value(1'b0, '{OP_R0});
+  plan_element[0][1] = element_value(1'b0, '{OP_W1});
+  plan_element[0][2] = element_value(1'b1, '{OP_R1});
+  plan_last[0] = 2;
+  plan_fast_row[0] = 1'b1;
+  plan_xor_mask[0] = CMP_MASK;
+  cmp_stuck(4, 5, 2, 11, 1'b1);
+  cmp_stuck(4, 4, 2, 0, 1'b1);
+  cmp_stuck(4, 4, 2, 15, 1'b1);
+  cmp_stuck(5, 5, 2, 6, 1'b1);
+  cmp_stuck(5, 4, 2, 3, 1'b0);
+  mem_configure(0);
+  mem_run(0, 1'b0);
+  cmp_check_fail(0);
+  cmp_check_plan('{4, 5}, '{2, 2});
+  if (march_access_fail(4, 0) == 0 || march_access_fail(4, 1) == 0 ||
+      march_access_fail(5, 0) == 0) begin
+    tb_error("the first reads of the run pass in the March simulator");
+  end
+endtask
+
+task automatic cmp_cut(input bit full); /*verilator no_inline_task*/
+  int size;
+  int previous = -1;
+  int still = 0;
+  int waited = 0;
+  logic [1023:0] status;
+
+  mem_init();
+  plan_enable[4] = 1'b1;
+  plan_enable[5] = 1'b1;
+  plan_latency2[4] = 1'b1;
+  mem_fault(4, FAULT_IO, 0, 2, 0);
+  mem_fault(5, FAULT_IO, 0, 9, 0);
+  mem_configure(0);
+  mem_start(0);
+  do begin
+    @(negedge clk);
+    waited++;
+    mem_model_log_size(4, size);
+    if (size == previous) still++;
+    else still = 0;
+    previous = size;
+  end while (waited < 20000 && (full ? still < 64 : size < 3 * mem_depth(4) + 5));
+
+  // element 2 reads index 2 in the streaming cut
+  $display("reset after %0d accesses of memory 4", size);
+  if (size < 3 * mem_depth(4) + 5 || size >= march_access_count(4)) begin
+    tb_error($sformatf("memory 4: %0d accesses, the reset was planned inside element 2", size));
+  end
+  if (full) begin
+    mem_seg_read(fifo_status_slot(0), status);
+    if (status[FIFO_HEAD_VALID] !== 1'b1 || fifo_count(status) != FIFO_DEPTH) begin
+      tb_error($sformatf("FIFO 0 holds %0d records in the pause", fifo_count(status)));
+    end
+  end
+  sys_reset(5);
+endtask
+
+task automatic test_compare_reset(); /*verilator no_inline_task*/
+  cmp_first_run("after power-up");
+  cmp_cut(1'b0);
+  cmp_first_run("after a reset with reads in flight");
+  cmp_cut(1'b1);
+  cmp_first_run("after a reset in a pause on a full FIFO");
+endtask
+
 // DISPATCH
 task automatic run_mem_test(input string name, output bit found); /*verilator no_inline_task*/
   found = 1'b1;
@@ -1603,6 +1862,8 @@ task automatic run_mem_test(input string name, output bit found); /*verilator no
     "mem_default_table": test_default_table();
     "mem_pause_reset": test_mem_pause_reset();
     "mem_pause_reset_trst": test_mem_pause_trst();
+    "mem_compare_neighbours": test_compare_neighbours();
+    "mem_compare_reset": test_compare_reset();
     default: found = 1'b0;
   endcase
 endtask
