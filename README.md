@@ -9,15 +9,18 @@ device's key. Failing memory reads can be uploaded for diagnosis, a power
 budget schedules the concurrent BIST runs, and the bus splits into two
 segments that stream side by side. It targets IHP SG13G2.
 
-This is release 1.5.1, release 1.5 with two corrections. The memory ports
+This is release 1.5.2, release 1.5 with three corrections. The memory ports
 are now timed for the SRAM macros that the default table needs, whose read
 data arrives up to 10.0 ns after the clock edge, and the specification states
 the access time, setup and hold that the block requires of each memory. To
 meet them, every collar keeps the record of a failing read in a register and
 pauses its controller from registers, so no path runs from the read data to
 the memory enables any more. That changes when a read-latency-1 collar pauses
-the March (never the sequence of accesses) and adds 0.105 mm² of logic area
-after layout, which is now over the 1.54 mm² aim (see Known issues). A node's
+the March (never the sequence of accesses) and added 0.105 mm² of logic area
+after layout. The layout now leaves out the port buffers, whose work the
+SDC's drivers and loads already describe, and spends the slack beyond the
+clock on area, which brings it to 1.526 mm² of logic cells, under the
+1.54 mm² aim, with the same constraints and checks. A node's
 scan enable now falls in the second cycle of a capture that meets the
 previous acknowledge still high, as the specification always said.
 
@@ -214,13 +217,13 @@ test per group also under Verilator.
 | Clock gates and latches, synthesis | 1,612 gates of synthesis in front of 8,265 of the 11,801 registers, at most 8 behind one gate, 428 gates of the latch arrays in front of 6,524 of the 6,526 latches, at most 16 behind one, and 4,995 of the 6,051 registers with a reset behind a gate that the reset opens | every reset register reset with its gate open | `make synth` |
 | Timing margin | the same design still meets a 14.06 ns clock (90 % of the period), by 0.04 ns | 10 % of the period on every path | `make synth` |
 | Paths before repair (ideal clock, wires by fan-out) | worst path 1.465 ns (the registers' written count to `o_axi_awaddr`), from the read data 3.634 ns (into a collar's fail flag), into the memory enables 6.332 ns, no path from the read data to the enables, worst path through the TAP 2.436 ns (TDO latch to `o_tdo`), from a latch array's word through the update back to a register 7.481 ns | every path meets the clock, no path from `i_mem_rdata` to `o_mem_ce` or `o_mem_we` | `make synth` |
-| Whole block, layout | with the memory ports constrained by the default table's macros, every net routed (99,947), no router DRC violation, worst setup slack 0.929 ns (slow corner) and 2.182 ns (fast), worst hold slack 0.276 ns (slow) and 0.090 ns (fast), no warning from the timer's constraint checks (no unconstrained end point, latch pins included) | no negative slack at 64 MHz, slow and fast corners | `make pnr` |
-| Logic area, layout | 96,496 cells and 1.569 mm² of logic cells, over the aim (release 1.5: 93,958 cells and 1.464 mm², release 1.4: 96,307 cells and 1.598 mm²). `make pnr` fails on this line alone | at most 1.54 mm² | `make pnr` |
-| Hold repair, layout | 9,295 delay cells (0.150 mm²) and 2,054 hold buffers (0.015 mm²), none of them for a latch, against 20,989 delay cells (0.32 mm²) in release 1.2 | within the hold budget below | `make pnr` |
-| Clock gates, layout | all 1,612 gates kept unchanged, enable checks met by 4.103 ns (setup) and 0.470 ns (hold) at the slow corner, 8.532 ns and 0.197 ns at the fast one | no negative slack | `make pnr` |
-| Latch arrays, layout | 6,526 latches, every pin timed. Write register into the open latches: 0.604 ns borrowed of 7.603 ns (slow), 0.383 of 7.729 ns (fast), hold 8.011 ns and 7.846 ns. Read through the latches into the 842 write registers: setup 8.905 ns (slow) and 12.731 ns (fast), hold 0.640 ns and 0.205 ns | no negative slack, no unconstrained latch pin, no added exception | `make pnr` |
-| Memory ports, layout | from the read data: setup 3.741 ns and hold 1.430 ns (slow corner), 4.780 ns and 2.018 ns (fast). Into the enables: setup 2.849 ns and hold 1.037 ns (slow), 9.416 ns and 0.176 ns (fast). No path from the read data to the enables at either corner | no negative slack with the specification's memory timing, no such path | `make pnr` |
-| Routed netlist equal to the RTL | equivalent, in two proofs (synthesized netlist to RTL in 25 s with synthesis's hints for its 1,612 gates and the 6,526 latches compared as state, routed to synthesized netlist in 4 s) | equivalent, no undecided result | `make equiv` |
+| Whole block, layout | with the memory ports constrained by the default table's macros, every net routed (93,451), no router DRC violation, worst setup slack 0.464 ns (slow corner) and 1.996 ns (fast), worst hold slack 0.274 ns (slow) and 0.082 ns (fast), no warning from the timer's constraint checks (no unconstrained end point, latch pins included) | no negative slack at 64 MHz, slow and fast corners | `make pnr` |
+| Logic area, layout | 90,000 cells and 1.526 mm² of logic cells, no port buffers (release 1.5.1: 96,496 cells and 1.569 mm² with them, release 1.5: 93,958 cells and 1.464 mm², release 1.4: 96,307 cells and 1.598 mm²) | at most 1.54 mm² | `make pnr` |
+| Hold repair, layout | 10,299 delay cells (0.164 mm²) and 2,206 hold buffers (0.016 mm²), none of them for a latch, against 20,989 delay cells (0.32 mm²) in release 1.2 | within the hold budget below | `make pnr` |
+| Clock gates, layout | all 1,612 gates kept unchanged, enable checks met by 3.559 ns (setup) and 0.463 ns (hold) at the slow corner, 8.281 ns and 0.205 ns at the fast one | no negative slack | `make pnr` |
+| Latch arrays, layout | 6,526 latches, every pin timed. Write register into the open latches: 0.518 ns borrowed of 7.552 ns (slow), 0.370 of 7.712 ns (fast), hold 8.072 ns and 7.869 ns. Read through the latches into the 842 write registers: setup 9.021 ns (slow) and 12.785 ns (fast), hold 0.602 ns and 0.188 ns | no negative slack, no unconstrained latch pin, no added exception | `make pnr` |
+| Memory ports, layout | from the read data: setup 3.777 ns and hold 1.198 ns (slow corner), 4.818 ns and 1.936 ns (fast). Into the enables: setup 3.232 ns and hold 0.969 ns (slow), 9.457 ns and 0.162 ns (fast). No path from the read data to the enables at either corner | no negative slack with the specification's memory timing, no such path | `make pnr` |
+| Routed netlist equal to the RTL | equivalent, in two proofs (synthesized netlist to RTL in 33 s with synthesis's hints for its 1,612 gates and the 6,526 latches compared as state, routed to synthesized netlist in 5 s, over the 14,565 cones that the layout's high effort rebuilt) | equivalent, no undecided result | `make equiv` |
 | Netlist in the simulator | `fuse_repair_flow` (seed 13), `lbist_gate`, `auth_gate`, `fbm_default_table`, `sched_bringup`, `seg_pins_two_sets`, `gate_gated_shift`, `gate_reset_traffic` and `gate_reset_x` pass on the synthesized netlist with its clock gates and latch arrays and on the routed netlist (`NETLIST=` the layout's), default table | one top-level test through every unit, an unlock, a logic BIST run, a diagnosed March, a scheduled test, a parallel-mode test, the setup network and repair chain shifted through gated segments, a reset in mid-traffic, every output at the specification's reset values from x | `make gate` |
 | Logic BIST run time | equal to the specification's formula `2 + (N + 1) L + sum(2 + w_k + d_k)` in every run, 7 cycles for L = 1, N = 1 and an acknowledge after one cycle, up to 48 in the longer runs | the formula | `make test` (`lbist_timing`) |
 | Logic BIST signatures | equal to the C model's on every core, over four seeds and L equal to, shorter and longer than the chains | the C model | `make test` (`lbist_signatures`, `lbist_inject`) |
@@ -250,19 +253,31 @@ test per group also under Verilator.
 | Register-file wrapper | `rf_directed` and `rf_random` pass in both simulators against a flop reference at three sizes, with the read data taken by a flop at the edge that opens a written word. Copies that return the new word in the write cycle, write a cycle late or update the latches with blocking assignments fail (the last in the second simulator only) | the flop array's cycle behaviour | `make test` (`rf_directed`, `rf_random`) |
 | Whole-block random test | On this release's RTL, 200 of 200 seeds pass (20,000 to 20,199), every one of the 280 reachable bins of the feature crosses hit, every unit running together in 31 seeds, 5.9 s a seed. On release 1.5's RTL, 1,000 of 1,000 seeds passed (20,000 to 20,999, each scenario drawn from the simulator's seed), every unit running together in 121 seeds, 10.7 s a seed on a loaded machine. Earlier, 1,000 of 1,000 seeds passed on the flop arrays of release 1.4 with the assertion fixes, and 300 of 300 in the second simulator | every seed passes or is listed with its reason | `make rand-sweep` |
 
-The layout of `make pnr` holds 96,496 cells (1.57 mm² of cells, 73.5 % of the
-core of a 1,504 um square die) after the clock tree, port buffers and hold
-repair. One clock tree drives every register and latch, gated or not, so the
+The layout of `make pnr` holds 90,000 cells (1.53 mm² of cells, 71.5 % of the
+core of a 1,504 um square die) after the clock tree and hold repair. The
+ports get no buffers of their own (`DONT_BUFFER_PORTS`), because the SDC
+gives every input its driver and every output its load and the timer checks
+those paths as they stand. The 6,287 port buffers took 0.046 mm², and without
+them the memory ports need 0.020 mm² more hold repair. Every step runs at
+the router's high effort, and setup repair gives the slack beyond the clock
+back for area (see `tools/README.rst`), which took another 0.021 mm² out and
+the worst setup slack from 0.929 ns to 0.464 ns. One clock tree drives every register and latch, gated or not, so the
 gates sit inside the balanced tree and the tree buffers the gated nets of the
-latch arrays. Its report also gives the reset at 0.929 ns of setup and
-0.204 ns of hold slack at the worst corners. A path into an open latch
+latch arrays. Its report also gives the reset at 0.464 ns of setup and
+0.225 ns of hold slack at the worst corners. A path into an open latch
 borrows the time it needs and ends there with zero slack, so the report
 takes the worst paths at the other end points and watches the latch arrays
 apart: the write register into the latches, with the time borrowed, and the
 read through the latches back into the write registers. It fails when one of
 these paths is missing, when no latch sits behind a gate, when a path runs
-from the read data to the memory enables, or when the timer's own constraint
-checks give any warning.
+from the read data to the memory enables, when the timer's own constraint
+checks give any warning, when `clk` is not the specification's 15.625 ns,
+when the layout's SDC holds a timing exception that `syn/shk.sdc` does not or
+an exception there has no comment giving its reason, when the router's
+wiring check finds a fault, when a library limit of slew, capacitance or
+fanout is broken, or when the flow takes over an hour. `make synth` likewise
+fails on another clock in the SDC, on a node or collar that it cannot find,
+and on cell counts that do not add up.
 
 Hold repair pads every end point to a margin over the SDC's 0.1 ns hold
 uncertainty: 0.1 ns for paths into registers and 0.16 ns for the output ports,
@@ -270,8 +285,8 @@ which the flow applies in a second repair after the clock tree
 (`syn/cts_post.tcl`). The margins come from six trial layouts of the gated
 design, which lost up to 0.076 ns of hold slack into registers and up to
 0.131 ns to the memory ports between the estimate after the clock tree and
-the routed, extracted result. The final layout lost at most 0.065 ns and
-0.019 ns there (its hold drift lines). The estimates use wire values that
+the routed, extracted result. The final layout lost at most 0.067 ns and
+0.025 ns there (its hold drift lines). The estimates use wire values that
 follow the extraction rules (`syn/layer_rc.tcl`), because the platform's
 values made the long wires and the top of the clock tree too slow and so
 nearly doubled the error at the ports. The hold budget of `make pnr`, by the
@@ -279,13 +294,13 @@ class of end point that each repair cell serves:
 
 | End points | Delay cells | Hold buffers | Area |
 | --- | --- | --- | --- |
-| Memory-port outputs (`o_mem_*`) | 6,974 | 128 | 0.114 mm² |
-| Shift and chain bits (segment and shadow registers) | 107 | 1,252 | 0.011 mm² |
-| Gated banks | 1,008 | 380 | 0.019 mm² |
+| Memory-port outputs (`o_mem_*`) | 8,026 | 406 | 0.131 mm² |
+| Shift and chain bits (segment and shadow registers) | 31 | 1,198 | 0.009 mm² |
+| Gated banks | 853 | 395 | 0.016 mm² |
 | Latches | 0 | 0 | 0 |
-| Clock-gate enables | 6 | 6 | under 0.001 mm² |
-| Ungated registers | 1,200 | 284 | 0.021 mm² |
-| Other ports | 0 | 4 | under 0.001 mm² |
+| Clock-gate enables | 10 | 5 | under 0.001 mm² |
+| Ungated registers | 1,378 | 198 | 0.023 mm² |
+| Other ports | 1 | 4 | under 0.001 mm² |
 
 The memory ports keep their delay cells whatever the margin, because the
 macros' hold times are in their output delays: 1.11 ns for the write data,
@@ -410,19 +425,21 @@ one word per array. A trial with 8 latches behind each gate came to about
 
 ## Known issues
 
-- **Logic area over the aim.** The layout has 1.569 mm² of logic cells
-  against the aim of at most 1.54 mm² that release 1.5 met with 1.464 mm²,
-  so `make pnr` fails on its area line while every timing, routing and DRC
-  check passes. The record registers, their tags and their clock gates add
-  about 0.09 mm² in synthesis, and the memory ports' hold repair grew from
-  0.107 to 0.114 mm² with the macros' real hold times, after the repair
-  ports' hold was dropped (0.147 mm² in a trial layout that still timed it).
-  Two further savings were worked out but not made: one row-and-expected
-  register per controller in place of the eight collars' own (about
-  245 flip-flops, 0.012 mm²), and dropping the arbiter's one-cycle copy of
-  the taken read (about 232 flip-flops, 0.011 mm²), which moves the fault
-  FIFO's and the fail-bitmap unit's intake one cycle earlier. Together they
-  would still leave the layout near 1.55 mm².
+- **Little room under the area aim.** The layout's 1.526 mm² of logic cells
+  leave 0.014 mm² under the aim of 1.54 mm². The record registers, their tags
+  and their clock gates add about 0.09 mm² in synthesis, and the memory
+  ports' hold repair is 0.131 mm². Two savings were worked out but not made:
+  one row-and-expected register per controller in place of the eight
+  collars' own (about 245 flip-flops, 0.012 mm²), and dropping the arbiter's
+  one-cycle copy of the taken read (about 232 flip-flops, 0.011 mm²), which
+  would move the fault FIFO's and the fail-bitmap unit's intake one cycle
+  earlier and change when the March pauses.
+- **Output transitions.** Without port buffers an output is driven straight
+  from the logic. Under the SDC's load of 0.01 pF the slowest output
+  transition is 1.52 ns at the slow corner (`o_apb_prdata[1]`), and 12
+  outputs exceed 1.0 ns, against 0.83 ns at most with the buffers. The
+  library's 2.51 ns limit is the only bound, because the SDC sets no
+  transition limit on the outputs and the integration has stated none.
 - **Memory timing.** The SDC gives each class of memory pins the slow
   corner's hold time (the larger) at both corners, because one SDC serves
   both, so the fast corner is padded past the macros' need (0.43 ns there
@@ -452,8 +469,9 @@ one word per array. A trial with 8 latches behind each gate came to about
   `o_axi_wdata`, and the build at 90 % of the period by 0.04 ns (0.02 ns in
   release 1.4). Synthesis trades that slack against area differently from run
   to run (0.002 ns to 0.71 ns in the builds with clock gates). The layout
-  meets every path at the slow corner with at least 0.929 ns to spare (1.530
-  ns in release 1.4), on the reset's path into the TAP.
+  meets every path at the slow corner with at least 0.464 ns to spare (1.530
+  ns in release 1.4), on the reset's path into the TAP, since its setup
+  repair now gives the slack beyond the clock back for area.
 - **Area over estimates.** The engine, the fuse manager, the controller, the
   setup-network top, the lock, the logic BIST's port multiplexers, the
   scheduler and the diagnosis writer are over the architecture's estimates, as
