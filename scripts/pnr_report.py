@@ -25,7 +25,9 @@ AREA_AIM = 1.54e6
 CLOCK_PERIOD = 15.625
 SOURCE_SDC = Path(__file__).resolve().parent.parent / "syn" / "shk.sdc"
 EXCEPTIONS = ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min_delay",
-              "set_disable_timing", "set_case_analysis", "set_clock_groups")
+              "set_disable_timing", "set_case_analysis", "set_clock_groups", "set_max_time_borrow",
+              "set_sense", "set_clock_sense", "set_data_check")
+CLOCK_PORTS = ("clk",)
 
 # End points within this much of the repair's aim count for the hold margin.
 NEAR_AIM = 0.1
@@ -81,7 +83,9 @@ def parse_figures(text, path):
             elif key in PATH_KINDS and len(words) == 7:
                 check_path_key(words, where)
                 figures["paths"][tuple(words[:3])] = {
-                    "slack": float(words[3]),
+                    # A slack that rounds to -0.000 is still negative.
+                    "slack": -1e-9 if words[3].startswith("-") and float(words[3]) == 0
+                    else float(words[3]),
                     "start": words[4],
                     "end": words[5],
                     "cells": [] if words[6] == "-" else words[6].split(","),
@@ -228,7 +232,7 @@ def exception_counts(text):
 
 
 def unexplained_exceptions(text):
-    """Exception lines of the source SDC with no comment in the block above them."""
+    """Exception lines of the source SDC whose block has no comment sentence above them."""
     lines = text.splitlines()
     missing = []
     for number, line in enumerate(lines):
@@ -237,9 +241,42 @@ def unexplained_exceptions(text):
         above = number - 1
         while above >= 0 and lines[above].strip() and not lines[above].lstrip().startswith("#"):
             above -= 1
-        if above < 0 or not lines[above].lstrip().startswith("#"):
+        comment = []
+        while above >= 0 and lines[above].lstrip().startswith("#"):
+            comment.insert(0, lines[above].lstrip("# ").strip())
+            above -= 1
+        if not re.search(r"\w\.(\s|$)", " ".join(comment)):
             missing.append(f"{SOURCE_SDC.name}:{number + 1}")
     return missing
+
+
+def ports_without_delays(sdc_text, netlist_text):
+    """Ports of the routed top, but the clock, without a min and a max delay on both edges."""
+    sdc_text = re.sub(r"\\\n\s*", " ", sdc_text)
+    delays = {}
+    pattern = (r"^set_(input|output)_delay\s+\S+\s+-clock \[get_clocks \{\w+\}\]((?:\s+-\w+)*)"
+               r"\s+\[get_ports \{([^}]+)\}\]")
+    for kind, flags, port in re.findall(pattern, sdc_text, re.M):
+        flags = flags.split()
+        for side in ("-min", "-max"):
+            if side in flags or not {"-min", "-max"} & set(flags):
+                for edge in ("-rise", "-fall"):
+                    if edge in flags or not {"-rise", "-fall"} & set(flags):
+                        delays.setdefault(port, set()).add((kind, side, edge))
+    top = re.search(rf"^module {DESIGN}\s*\((.*?)^endmodule", netlist_text, re.M | re.S)
+    if not top:
+        raise ReportError(f"the routed netlist has no module {DESIGN}")
+    ports = []
+    for kind, high, low, name in re.findall(
+            r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;", top.group(1), re.M):
+        bits = range(min(int(high), int(low)), max(int(high), int(low)) + 1) if high else [None]
+        ports += [(kind, name if bit is None else f"{name}[{bit}]") for bit in bits]
+    if not ports:
+        raise ReportError("the routed netlist declares no ports")
+    need = {(side, edge) for side in ("-min", "-max") for edge in ("-rise", "-fall")}
+    timed = [(kind, name) for kind, name in ports if name not in CLOCK_PORTS]
+    return [name for kind, name in timed if
+            {(side, edge) for k, side, edge in delays.get(name, ()) if k == kind} != need], len(timed)
 
 
 def wiring_faults(path):
@@ -305,6 +342,7 @@ def main():
         final_exceptions = exception_counts(final_sdc)
         unexplained = unexplained_exceptions(source_sdc)
         wiring = wiring_faults(reports / "6_wiring.rpt")
+        undelayed, port_count = ports_without_delays(final_sdc, read(netlist))
     except ReportError as error:
         print(f"pnr: {error}")
         return 1
@@ -360,6 +398,8 @@ def main():
             lines.append(f"  {corner} {name:<16} {count:6d} end points, worst {worst:+.3f} ns at {where}")
     lines += [
         f"clock            clk {period:.3f} ns",
+        f"port delays      {port_count - len(undelayed)} of {port_count} ports but"
+        f" {', '.join(CLOCK_PORTS)} with a min and a max delay",
         "exceptions       " + ", ".join(f"{count} {name}" for name, count in final_exceptions.items()
                                         if count) + f" (the SDC: {sum(source_exceptions.values())})",
         f"routed nets      {routed_nets} of {signal_nets}, {wiring} wiring faults",
@@ -414,6 +454,9 @@ def main():
         if final_exceptions[name] != source_exceptions[name]:
             failures.append(f"the layout's SDC holds {final_exceptions[name]} {name}, the SDC"
                             f" {source_exceptions[name]}")
+    if undelayed:
+        failures.append(f"{len(undelayed)} ports lack a min or a max delay, such as"
+                        f" {', '.join(undelayed[:5])}")
     for where in unexplained:
         failures.append(f"the timing exception at {where} has no comment giving its reason")
     if wiring:
