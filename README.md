@@ -271,7 +271,8 @@ apart: the write register into the latches, with the time borrowed, and the
 read through the latches back into the write registers. It fails when one of
 these paths is missing, when no latch sits behind a gate, when a path runs
 from the read data to the memory enables, when the timer's own constraint
-checks give any warning, when `clk` is not the specification's 15.625 ns,
+checks give any warning, when a port other than `clk` lacks a minimum or a
+maximum delay on either edge, when `clk` is not the specification's 15.625 ns,
 when the layout's SDC holds a timing exception that `syn/shk.sdc` does not or
 an exception there has no comment giving its reason, when the router's
 wiring check finds a fault, when a library limit of slew, capacitance or
@@ -434,6 +435,17 @@ one word per array. A trial with 8 latches behind each gate came to about
   one-cycle copy of the taken read (about 232 flip-flops, 0.011 mm²), which
   would move the fault FIFO's and the fail-bitmap unit's intake one cycle
   earlier and change when the March pauses.
+- **Gaps in the layout checks.** The report counts the timer's constraint
+  warnings in the form that `check_setup` writes them, and the flow's own log
+  also warns that the 7.0 ns limit from `clk` to `tck` ends at the data pins
+  of the two TDO latches. The path on through an open latch to `o_tdo` is
+  then timed from the latch's opening, so the 10 ns from the `clk` register
+  to the pad that the SDC's comment states is not checked end to end, and
+  the leg from `tck` to `o_tdo` has a maximum delay only, its hold being
+  timed against `clk`. The report does not check which library each corner
+  read or that the final timing used extracted wires (both are set in the
+  config), nor the period of `tck`. `make pnr` does not run the equivalence
+  check or the netlist tests, which stay `make equiv` and `make gate`.
 - **Output transitions.** Without port buffers an output is driven straight
   from the logic. Under the SDC's load of 0.01 pF the slowest output
   transition is 1.52 ns at the slow corner (`o_apb_prdata[1]`), and 12
