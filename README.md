@@ -434,7 +434,9 @@ one word per array. A trial with 8 latches behind each gate came to about
   collars' own (about 245 flip-flops, 0.012 mm²), and dropping the arbiter's
   one-cycle copy of the taken read (about 232 flip-flops, 0.011 mm²), which
   would move the fault FIFO's and the fail-bitmap unit's intake one cycle
-  earlier and change when the March pauses.
+  earlier and change when the March pauses. Synthesis at its high effort took
+  0.6 % off the synthesized area in a trial and was proved equivalent, but is
+  not used, so no layout has measured it.
 - **Gaps in the layout checks.** The report counts the timer's constraint
   warnings in the form that `check_setup` writes them, and the flow's own log
   also warns that the 7.0 ns limit from `clk` to `tck` ends at the data pins
