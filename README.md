@@ -795,25 +795,26 @@ of the cores and prints each stage's wall-clock and processor time. `make
 lint test elab mutants formal coverage` runs the same checks one after the
 other.
 
-The last `.ci/run` on a fresh clone with an empty HOME took 17 minutes 55
-seconds on eight cores and used 123 minutes of processor time, with 317 tests
-passed:
+The last `.ci/run` on a fresh clone with an empty HOME passed in 37 minutes
+33 seconds on eight cores with 320 tests passed, while two layouts and other
+simulations shared the machine, so its times are longer than on an idle one:
 
 | Stage | Wall clock | Processor time |
 | --- | --- | --- |
-| coverage | 17:52 | 52:24 |
-| mutants | 13:26 | 26:01 |
-| test | 13:01 | 38:47 |
-| formal | 5:32 | 4:50 |
-| lint | 1:24 | 0:44 |
-| elab | 0:02 | 0:01 |
+| mutants | 37:28 | 56:10 |
+| coverage | 32:08 | 79:53 |
+| test | 27:11 | 67:35 |
+| formal | 27:07 | 9:43 |
+| lint | 3:28 | 0:58 |
+| elab | 0:04 | 0:02 |
 
-The same run held to two cores (`taskset -c 0,1`, which the stages take as
-two cores), on a fresh clone of a commit that differs only in the README,
-passed in 69 minutes 12 seconds with 119 minutes of processor time, against
-CI's limit of 120 minutes. Coverage ended last (69:09), after test (49:50),
-mutants (44:15) and formal (12:13). The test runs of the default table and a
-seed sweep ran on the other six cores during its first ten minutes.
+On an idle machine, release 1.5.1 took 17 minutes 55 seconds with 123
+minutes of processor time. Held to two cores (`taskset -c 0,1`, which the
+stages take as two cores), it passed in 69 minutes 12 seconds with 119
+minutes of processor time, against CI's limit of 120 minutes. Coverage ended
+last (69:09), after test (49:50), mutants (44:15) and formal (12:13). This
+release adds three test entries of about 10 s each and was not run on two
+cores.
 
 A test group is a file `dv/tests/GROUP_tests.svh` with a task
 `run_GROUP_test`, which `dv/tb/shk_tb.sv` includes and calls, and a list
